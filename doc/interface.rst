@@ -1,0 +1,500 @@
+Interface
+=========
+
+The engine is one block, ``mgb_top``, with a core clock, a front-end
+sample port in its own clock domain, a time-mark input and pulse output,
+an AXI4-Lite slave for control and an AXI4 master that writes records to
+rings in system memory. The arithmetic rules behind the records are in the
+specification (``specification.rst``).
+
+Ports
+-----
+
+=================  ===  =====  ========  ==============================================
+Port               Dir  Width  Clock     Meaning
+=================  ===  =====  ========  ==============================================
+clk_i              in   1      -         core clock, 480 MHz target
+rst_ni             in   1      async     core reset, active low
+fe_clk_i           in   1      -         front-end sample clock, 40.96 MHz nominal
+fe_rst_ni          in   1      async     front-end reset, active low
+fe_valid_i         in   1      fe_clk_i  sample valid, no ready (the front end cannot stall)
+fe_i_i             in   4      fe_clk_i  in-phase code ``c``, level ``2c+1``
+fe_q_i             in   4      fe_clk_i  quadrature code ``c``, level ``2c+1``
+time_mark_i        in   1      async     time mark, rising edge captured
+pulse_o            out  1      fe_clk_i  programmed pulse, registered
+s_axil_aw*         -    -      clk_i     AXI4-Lite write address, 16-bit byte address
+s_axil_w*          -    -      clk_i     AXI4-Lite write data, 32 bits, strobes
+s_axil_b*          -    -      clk_i     AXI4-Lite write response
+s_axil_ar*         -    -      clk_i     AXI4-Lite read address, 16-bit byte address
+s_axil_r*          -    -      clk_i     AXI4-Lite read data and response
+m_axi_aw*          -    -      clk_i     AXI4 write address, 40 bits, ID 4 bits
+m_axi_w*           -    -      clk_i     AXI4 write data, 64 bits
+m_axi_b*           -    -      clk_i     AXI4 write response
+irq_o              out  4      clk_i     level interrupts
+=================  ===  =====  ========  ==============================================
+
+The AXI4-Lite signals are ``awaddr[15:0]``, ``awprot[2:0]`` (ignored),
+``awvalid``, ``awready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``,
+``wready``, ``bresp[1:0]``, ``bvalid``, ``bready``, ``araddr[15:0]``,
+``arprot[2:0]`` (ignored), ``arvalid``, ``arready``, ``rdata[31:0]``,
+``rresp[1:0]``, ``rvalid`` and ``rready``, each with the prefix
+``s_axil_`` and the suffix ``_i`` or ``_o``.
+
+The AXI4 master has write channels only: ``awid[3:0]`` (always 0),
+``awaddr[39:0]``, ``awlen[7:0]`` (always 7), ``awsize[2:0]`` (always 3),
+``awburst[1:0]`` (always INCR), ``awcache[3:0]`` (``0011``),
+``awprot[2:0]`` (``000``), ``awvalid``, ``awready``, ``wdata[63:0]``,
+``wstrb[7:0]`` (always all ones), ``wlast``, ``wvalid``, ``wready``,
+``bid[3:0]``, ``bresp[1:0]``, ``bvalid`` and ``bready``, with the prefix
+``m_axi_``. Every burst is one 64-byte record at a 64-byte aligned
+address, so no burst crosses 4 KB. Up to 16 bursts are outstanding, on
+one ID, and responses must return in order. W beats of a burst may
+follow its AW handshake by any number of cycles and never precede it, so
+the memory port must accept an address without waiting for its data.
+
+``irq_o`` bits are level signals: bit 0 records, bit 1 acquisition, bit 2
+time events, bit 3 errors (see `Interrupts`_).
+
+Clocks and resets
+-----------------
+
+``clk_i`` and ``fe_clk_i`` are asynchronous. Each reset asserts
+asynchronously and is released inside the block through a reset
+synchronizer. Each side of every clock crossing is reset only by its own
+domain's reset. The other domain's reset reaches it as a synchronized
+request that clears it synchronously, so a reset in one domain never
+changes a signal in the other domain asynchronously.
+
+A core reset alone clears all core state and every channel enable. While
+``rst_ni`` is low the AXI4-Lite slave holds ``awready``, ``wready``,
+``arready``, ``bvalid`` and ``rvalid`` low, and the AXI4 master holds
+``awvalid`` and ``wvalid`` low. As AXI requires, the interconnect ports
+connected to both AXI interfaces must share ``rst_ni``, so no response
+from before a reset arrives after it. The front-end side keeps counting
+samples and the pulse output keeps its settings. The crossing drops words
+until both sides run again. After the reset the first block whose first
+word arrives is the first block processed. Software should quiesce the
+engine first with the ``STOP`` bit and wait for ``IDLE``.
+
+A front-end reset alone restarts the sample count at zero and ignores
+``fe_valid_i`` while ``fe_rst_ni`` is low. Its effects on channels,
+commits, commands and the epoch schedule are given in the specification
+("Front-end reset"). The time-mark capture and pulse settings in the
+front-end domain are cleared by it, so the pulse stays low until new
+settings are applied.
+
+Sample crossing latency
+-----------------------
+
+Eight accepted samples are packed into a word in the front-end domain. The
+word crosses through an eight-deep Gray-pointer FIFO. After a restart the
+reader waits until four words are present and from then on takes one word
+each time the fill exceeds three, so the fill stays at three between
+writes. Every word thus leaves the FIFO three word periods plus three to
+five core cycles after it was written, the spread being synchronizer
+uncertainty. At 40.96 Msps with every sample valid that is 592 to 597 ns.
+The ring write follows two core cycles later. Nothing is inserted or
+deleted. A word that finds the FIFO full or the crossing not running is
+dropped and counted, and its block is lost.
+
+Dropped words are counted in the front-end domain and the count travels
+with the next word that gets through, so FIFO_DROPS and the FIFO_DROP
+interrupt follow the gap rather than the drop. A gap in the word index
+makes the block being filled lost, every block skipped over lost, and the
+block where the gap ends lost if the gap ends inside it. Each lost block
+is reported once, in block order, as an event record.
+
+The core tells a front-end restart from its own reset as follows. The
+crossing restarts once after every core reset, and that restart is not
+reported. Any later restart before the next core reset is a front-end
+restart. It makes the block being filled lost and is then handled as the
+specification's "Front-end reset" describes. A front-end reset that
+overlaps a core reset is not reported.
+
+Time mark
+---------
+
+``time_mark_i`` is synchronized into the front-end domain by two flops
+and its rising edge is detected in the next flop. The captured index is
+the index that the next accepted sample will receive, read at the
+``fe_clk_i`` edge that detects the edge. That edge is the third or fourth
+``fe_clk_i`` rising edge after the mark, depending on where the mark falls
+against the clock. A mark that comes while the previous capture is still
+crossing to the core, or while the core is in reset, is counted as an
+overrun and not captured. A mark input that is already high when the
+front-end reset ends is not an edge.
+
+Pulse output
+------------
+
+The pulse settings (target ``T``, width ``W`` in samples, period ``P`` in
+samples, enable) are written to registers and sent to the front-end
+domain as a whole by writing ``PULSE_CTRL``. At the ``fe_clk_i`` edge
+that accepts sample ``n``, ``pulse_o`` is loaded with 1 if
+``T + kP <= n < T + kP + W`` for some ``k >= 0`` (only ``k = 0`` when
+``P`` is zero), and with 0 otherwise. The pulse thus rises at the edge
+that accepts sample ``T``. Between accepted samples ``pulse_o`` holds.
+``W`` must be at least 1 and below ``P`` when ``P`` is not zero. A target
+that has already passed when the settings arrive gives no pulse until
+``T + kP`` reaches a future sample. The target then advances by ``P`` at
+each accepted sample until it is at or ahead of the sample, so the first
+pulse can come a few periods later than the first ``T + kP`` in the future
+when ``P`` is small. Settings that arrive at an ``fe_clk_i`` edge take
+effect from the next sample accepted after that edge.
+
+Register access rules
+---------------------
+
+* Every register is 32 bits at a 4-byte aligned address, and address bits
+  1:0 are ignored. Register writes must set all four strobes. A register write with any strobe clear is
+  answered with SLVERR and changes nothing. Code-memory writes honour
+  byte strobes.
+* An address that maps to no register gets DECERR, for reads and writes.
+  In a build with fewer channels, signal entries or code-memory words than
+  the full engine, the registers of the missing ones are unmapped.
+* Reserved and unimplemented bits read as zero, and STAGE_CFG bits 255:138
+  are not stored.
+* A write to a read-only register is answered with SLVERR and changes
+  nothing. A read of a write-only register returns zero with OKAY.
+* The slave handles one read and one write at a time, and a read and a
+  write can be in progress together. When a read and a write of the same
+  register are accepted in the same cycle, the read returns the value
+  before the write.
+* AW and W may arrive in either order or together. The write is performed
+  when both have arrived.
+* Registers marked W1C clear the bits written as 1.
+* Counters are 32 bits, saturate at their maximum and are cleared by a
+  write of any value. An event in the same cycle as the clearing write is
+  kept. A new interrupt event wins over a write-one-to-clear of its bit in
+  the same cycle.
+
+Register map
+------------
+
+Global
+~~~~~~
+
+=======  =================  ====  ====================================================
+Offset   Name               Type  Fields
+=======  =================  ====  ====================================================
+0x0000   ID                 RO    ``0x4D474201``
+0x0004   CTRL               RW    [0] STOP: finish the current block, then start no
+                                  visit and produce no record until cleared
+0x0008   STATUS             RO    [0] IDLE: stopped, no visit in progress, record
+                                  queue empty and no burst outstanding;
+                                  [1] FE_RUNNING: the crossing runs;
+                                  [2] STOPPED: the correlator is halted by STOP
+0x000C   CHAN_ERROR_LO      W1C   channel error flags, channels 0 to 31
+0x0010   CHAN_ERROR_HI      W1C   channel error flags, channels 32 to 63
+0x0014   CHAN_ENABLE_LO     RO    channel enables, channels 0 to 31
+0x0018   CHAN_ENABLE_HI     RO    channel enables, channels 32 to 63
+0x0020   IRQ_STATUS         W1C   interrupt status (see `Interrupts`_)
+0x0024   IRQ_ENABLE         RW    interrupt enables, same bits
+0x0030   SAMPLE_INDEX_LO    RO    index of the next sample expected by the core,
+                                  low half; reading it latches the high half
+0x0034   SAMPLE_INDEX_HI    RO    high half latched by the last LO read
+0x0038   BLOCK_INDEX_LO     RO    index of the last block whose visits completed,
+                                  low half; reading it latches the high half
+0x003C   BLOCK_INDEX_HI     RO    high half latched by the last LO read
+0x0040   FIFO_DROPS         CNT   words dropped by the crossing while running
+0x0044   BLOCKS_LOST        CNT   blocks lost for any reason
+0x0048   SLOT_BUSY          CNT   blocks lost because their ring slot was busy
+0x004C   MARK_OVERRUNS      CNT   time marks lost to an overrun
+0x0050   QUEUE_DROPS        CNT   records dropped because the record queue was full
+=======  =================  ====  ====================================================
+
+Timebase
+~~~~~~~~
+
+=======  =================  ====  ====================================================
+Offset   Name               Type  Fields
+=======  =================  ====  ====================================================
+0x0100   MARK_INDEX_LO      RO    last captured time-mark index, low half
+0x0104   MARK_INDEX_HI      RO    high half
+0x0108   MARK_COUNT         RO    number of marks captured since reset
+0x0110   PULSE_TARGET_LO    RW    pulse target sample index, low half
+0x0114   PULSE_TARGET_HI    RW    high half
+0x0118   PULSE_WIDTH        RW    pulse width in samples
+0x011C   PULSE_PERIOD       RW    pulse period in samples, 0 for a single pulse
+0x0120   PULSE_CTRL         RW    [0] ENABLE, [31] BUSY (RO); a write sends target,
+                                  width, period and ENABLE to the front-end domain;
+                                  a write while BUSY gets SLVERR and sends nothing
+0x0130   EPOCH_START_LO     RW    first measurement epoch sample index, low half
+0x0134   EPOCH_START_HI     RW    high half
+0x0138   EPOCH_PERIOD       RW    epoch period in samples, at least 512
+0x013C   EPOCH_CTRL         RW    [0] ENABLE; writing 1 loads the schedule from
+                                  START and PERIOD; writing 0 stops it; a period
+                                  below 512 with ENABLE gets SLVERR
+=======  =================  ====  ====================================================
+
+Channel staging and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers hold one commit. Writing COMMIT copies them, with
+COMMIT_BLOCK, into a pending entry.
+
+=======  ====================  ====  =================================================
+Offset   Name                  Type  Fields
+=======  ====================  ====  =================================================
+0x0200   STAGE_CFG0..7         RW    channel configuration word, bits 32k+31..32k
+         (0x0200 + 4k)               in STAGE_CFGk (see `Channel configuration`_)
+0x0220   STAGE_CODE_INDEX      RW    [23:0] prompt chip index at sample 0
+0x0224   STAGE_CODE_FRAC       RW    prompt chip fraction at sample 0
+0x0228   STAGE_CODE_RATE       RW    code rate
+0x022C   STAGE_CARRIER_RATE    RW    carrier rate (signed)
+0x0230   STAGE_CARRIER_PHASE_LO RW   carrier phase, low half (fraction)
+0x0234   STAGE_CARRIER_PHASE_HI RW   carrier phase, high half (cycles)
+0x0238   STAGE_LFSR1_STATE     RW    register 1 state for chip ``P_INT - 1``
+0x023C   STAGE_LFSR2_STATE     RW    register 2 state for chip ``P_INT - 1``
+0x0240   STAGE_LFSR1_COUNT     RW    [23:0] register 1 step count for that chip
+0x0244   STAGE_LFSR2_COUNT     RW    [23:0] register 2 step count for that chip
+0x0248   STAGE_INT_COUNT       RW    [7:0] code epochs up to the first boundary
+0x024C   STAGE_PERIOD_INDEX    RW    [15:0] period index
+0x0250   COMMIT_BLOCK_LO       RW    target block, low half
+0x0254   COMMIT_BLOCK_HI       RW    [22:0] target block, high bits
+0x0258   COMMIT                WO    [5:0] channel, [8] START (1 start or reprogram,
+                                     0 stop); SLVERR if the channel already has a
+                                     pending commit, if all entries are in use, if
+                                     ``int_periods`` or ``int_count`` is zero, if
+                                     ``int_count`` exceeds ``int_periods``, if the
+                                     signal's tap offsets are out of range, or if
+                                     the loop mode is 1 (no loop engine in this
+                                     release)
+0x025C   COMMIT_CANCEL         WO    [5:0] channel; cancels its pending commit
+                                     (event ``commit cancelled``); OKAY if none
+                                     or if the channel does not exist
+0x0260   COMMIT_STATUS         RO    [7:0] entries in use
+=======  ====================  ====  =================================================
+
+NCO commands
+~~~~~~~~~~~~
+
+=======  =================  ====  ====================================================
+Offset   Name               Type  Fields
+=======  =================  ====  ====================================================
+0x0280   CMD_CARRIER_RATE   RW    new carrier rate (signed)
+0x0284   CMD_CODE_RATE      RW    new code rate
+0x0288   CMD_BLOCK_LO       RW    target block, low half
+0x028C   CMD_BLOCK_HI       RW    [22:0] target block, high bits
+0x0290   CMD_ISSUE          WO    [5:0] channel, [8] NEXT_VISIT; places the command
+                                  in the channel's pending slot, replacing a pending
+                                  one; SLVERR if the channel is not enabled or uses
+                                  hardware loops
+=======  =================  ====  ====================================================
+
+Rings
+~~~~~
+
+Ring ``r`` (0 dumps, 1 measurements, 2 events) has its registers at
+``0x0300 + 0x20*r``.
+
+=======  =============  ====  ========================================================
+Offset   Name           Type  Fields
+=======  =============  ====  ========================================================
++0x00    BASE_LO        RW    base address bits 31..6 (bits 5..0 read as zero)
++0x04    BASE_HI        RW    [7:0] base address bits 39..32
++0x08    SIZE           RW    [16:0] number of records, 2 to 65,536
++0x0C    READ_INDEX     RW    [15:0] next record software will read
++0x10    WRITE_INDEX    RO    [15:0] next record the engine will complete
++0x14    CTRL           RW    [0] ENABLE, [1] HALTED (RO); writing ENABLE 1
+                              restarts the ring at WRITE_INDEX and clears HALTED
++0x18    DROPS          CNT   records dropped for this ring
++0x1C    SEQUENCE       RO    next sequence number for this ring
+=======  =============  ====  ========================================================
+
+A ring is full when one more record would make the write position equal
+READ_INDEX, so a ring of ``SIZE`` holds ``SIZE - 1`` records. BASE and SIZE
+may be written only while ENABLE is 0, and a write to them while the ring
+is enabled gets SLVERR. Writing ENABLE 0 stops an enabled ring, and
+writing ENABLE 1 to an enabled ring gets SLVERR. An error response clears
+ENABLE and sets HALTED.
+
+Every record offered to a ring takes the next sequence number, also when
+it is dropped, so a drop leaves a gap. A record is dropped when its ring
+is disabled, halted or full, or when the record queue (128 records) is
+full. DROPS counts every drop of its ring. QUEUE_DROPS counts only the
+drops that the queue caused. Records still queued when a ring is disabled
+or halted are dropped and counted. Bursts already issued complete on the
+bus, but their responses neither advance the ring nor halt it again, and
+they are counted in DROPS. WRITE_INDEX thus stays at the disable or at the
+failed record, and for each ring the records offered equal the WRITE_INDEX
+advances plus DROPS plus the failed records. If a ring is enabled with
+WRITE_INDEX at or above SIZE (software made it smaller), it restarts at
+0. A sequence counter restarts at 0 when its ring is enabled.
+
+Signal table
+~~~~~~~~~~~~
+
+Entry ``e`` (0 to 7) has its registers at ``0x0400 + 0x20*e``.
+
+=======  ============  ====  =========================================================
+Offset   Name          Type  Fields
+=======  ============  ====  =========================================================
++0x00    CTRL          RW    [0] MEM_CODE, [7:4] BOC_K, [8] BOC_COS
++0x04    LENGTH        RW    [23:0] code length in chips, at least 64
++0x08    LFSR1_LENGTH  RW    [5:0] register 1 length, 1 to 32
++0x0C    LFSR1_TAPS    RW    register 1 taps
++0x10    LFSR1_RELOAD  RW    [23:0] register 1 reload count, 0 for none
++0x14    LFSR2_LENGTH  RW    [5:0] register 2 length, 0 to 32
++0x18    LFSR2_TAPS    RW    register 2 taps
++0x1C    LFSR2_RELOAD  RW    [23:0] register 2 reload count, 0 for none
+=======  ============  ====  =========================================================
+
+Channel status
+~~~~~~~~~~~~~~
+
+=================  ==============  ====  =============================================
+Offset             Name            Type  Fields
+=================  ==============  ====  =============================================
+0x0800 + 4c        CHAN_STATUS_c   RO    [0] enabled, [1] error, [2] commit pending,
+                                         [3] command pending, [15:8] generation
+=================  ==============  ====  =============================================
+
+Code memory
+~~~~~~~~~~~
+
+The 128 Kbit code memory is mapped at 0x4000 to 0x7FFF. Bit ``x`` is bit
+``x mod 32`` of the register at ``0x4000 + 4*(x / 32)``. Writes honour
+byte strobes, and a write with every strobe clear completes with OKAY.
+Each write is a read-modify-write of a 256-bit word, done when tracking
+does not need the memory. A read waiting together with a write goes
+first.
+
+Channel configuration
+---------------------
+
+The channel configuration word is 256 bits, staged in STAGE_CFG0..7.
+
+=========  ============  ===========================================================
+Bits       Field         Meaning
+=========  ============  ===========================================================
+2:0        signal        signal table entry
+10:3       int_periods   code periods per integration ``N``, 1 to 255
+60:11      tap_offset    five signed 10-bit tap offsets in 1/256 chip, tap 0 in
+                         bits 20:11, tap 4 in bits 60:51
+92:61      lfsr1_init    register 1 initial state
+124:93     lfsr2_init    register 2 initial state
+133:125    mem_base      memory-code base, a 256-bit word address
+136:134    loop_profile  loop profile (loop engine)
+137        loop_mode     0 software loops, 1 hardware loops
+255:138    reserved      write zero
+=========  ============  ===========================================================
+
+Interrupts
+----------
+
+IRQ_STATUS bits are set by their events and cleared by writing 1.
+``irq_o[k]`` is the OR of the enabled status bits of its group.
+
+====  ===============  ======  ====================================================
+Bit   Name             irq_o   Set when
+====  ===============  ======  ====================================================
+0     DUMP_RING        0       the dump ring's WRITE_INDEX advances
+1     MEAS_RING        0       the measurement ring's WRITE_INDEX advances
+2     EVENT_RING       0       the event ring's WRITE_INDEX advances
+8     ACQ_DONE         1       reserved for the acquisition engine
+16    TIME_MARK        2       a time mark is captured
+24    FIFO_DROP        3       the crossing drops a word while running
+25    SLOT_BUSY        3       a block is lost because its ring slot was busy
+26    CHANNEL_ERROR    3       a channel is disabled by an error
+27    RING_HALTED      3       an AXI4 error response halts a ring
+28    RECORD_DROP      3       a record is dropped for any reason
+29    FE_RESTART       3       the front-end domain restarted its sample count
+30    MARK_OVERRUN     3       a time mark is lost to an overrun
+====  ===============  ======  ====================================================
+
+Records
+-------
+
+Every record is 64 bytes, written as one burst of eight 64-bit beats,
+beat 0 at the lowest address. Ring ``r``'s record ``j`` is at
+``BASE + 64*j``. Each ring counts its records with a 32-bit sequence
+number, and a dropped record leaves a gap in it.
+
+Beat 0 is the header of every record:
+
+=========  ============  ===========================================================
+Bits       Field         Meaning
+=========  ============  ===========================================================
+7:0        type          1 dump, 2 measurement, 3 event
+13:8       channel       channel (0 where no channel applies)
+23:16      flags         per record type
+31:24      generation    channel generation
+63:32      sequence      ring sequence number
+=========  ============  ===========================================================
+
+Dump record:
+
+=====  =======================================================================
+Beat   Contents
+=====  =======================================================================
+1      sample index of the integration boundary (or of the commit block's
+       first sample for a truncated dump)
+2..6   tap 0..4: [31:0] I, [63:32] Q, each the 28-bit accumulator
+       sign-extended
+7      [15:0] period index, [63:16] loop results (zero in this release)
+=====  =======================================================================
+
+Measurement record:
+
+=====  =======================================================================
+Beat   Contents
+=====  =======================================================================
+1      latch sample index
+2      carrier phase
+3      [31:0] carrier rate, [63:32] code rate
+4      [31:0] code fraction, [55:32] code chip index
+5      [15:0] period index, [23:16] int_count
+6      loop status (zero in this release)
+7      zero
+=====  =======================================================================
+
+Event record (flags bit 0: late; bit 1: caused by a front-end restart):
+
+=====  =======================================================================
+Beat   Contents
+=====  =======================================================================
+1      block index the event belongs to
+2      [7:0] event code
+3      detail, per code
+4..7   zero
+=====  =======================================================================
+
+====  =====================  ==================================================
+Code  Event                  Block and detail
+====  =====================  ==================================================
+1     commit applied         target block; detail [0] START
+2     commit refused, late   block of the visit that found it late
+3     commit cancelled       block 0; by COMMIT_CANCEL or a front-end restart
+4     command applied        block it took effect in; late flag if late
+5     command stale          block of the visit that dropped it
+6     command cancelled      block of the visit, or 0 on a front-end restart
+7     block lost             the lost block
+8     channel error          block of the second boundary
+9     front-end restart      0; detail: channels stopped (bit per channel)
+10    epoch schedule off     0; cancelled by a front-end restart
+====  =====================  ==================================================
+
+Ordering and shared resources
+-----------------------------
+
+* Records of one ring reach memory in sequence order, and WRITE_INDEX
+  advances only after the B response of each record, in order. Records of
+  different rings are not ordered against each other.
+* Within a visit the correlator emits at most a truncated dump, one dump,
+  one measurement and its events, in that order.
+* A commit and a visit of the same channel: a commit accepted before the
+  correlator reads that channel's pending entry for block ``b`` applies at
+  ``b`` if its target is ``b``. If the target is already behind, the commit
+  is refused late. Software should commit at least two blocks ahead.
+* A host NCO command and a visit of the same channel: the command applies
+  at its target block if it was accepted before the visit of that block
+  started; otherwise it applies late at the next visit, reported.
+* A code-memory write under a running channel takes effect at a word
+  boundary that software cannot predict, so a running memory code must
+  not be rewritten. The order between such a write and tracking reads is
+  free.
+* A signal-table write takes effect at some visit after the B response.
+  Software changes an entry only while no enabled channel uses it.
+* A write to the pulse settings takes effect as a whole at the next
+  accepted sample after it arrives in the front-end domain.

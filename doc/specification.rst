@@ -1,0 +1,312 @@
+Specification
+=============
+
+This document gives every rule of the tracking path that a bit-exact
+reference model needs: sample format, block and index rules, the carrier
+NCO and its sine and cosine table, the code NCO and code generator, the
+taps, integration and dumps, measurement latches, NCO commands and commits.
+What is seen at the ports and registers, and the record layouts, are in
+the interface document (``interface.rst``).
+
+Samples, words and blocks
+-------------------------
+
+Every sample accepted on the front-end port (``fe_valid_i`` high at a
+rising edge of ``fe_clk_i``) gets an index, counted from zero after the
+front-end reset is released. Each 4-bit component is a two's-complement
+code ``c`` that stands for the level ``2c+1``, so levels run from -15 to
++15 in steps of two.
+
+Eight consecutive samples form a word. Word ``w`` holds samples ``8w`` to
+``8w+7``, and sample ``8w+j`` is lane ``j`` of the word. Block ``b`` holds
+words ``64b`` to ``64b+63``, that is samples ``512b`` to ``512b+511``.
+Inside a block, sample offset ``s`` (0 to 511) is group ``g = s / 8`` and
+lane ``i = s mod 8``.
+
+A block is ready when all 64 of its words reached the sample ring. A block
+that misses any word is lost. Lost blocks are never correlated, but every
+enabled channel is still visited for them so that its NCOs and code state
+advance through the block (see `Lost blocks`_).
+
+After a core reset the first block whose word 0 arrives is the first block
+processed. Words before it are discarded without a report. After a
+front-end reset the sample index restarts at zero and block 0 is expected.
+
+Carrier NCO
+-----------
+
+The carrier phase ``PHI`` is a 64-bit unsigned number in units of
+2^-32 cycle (32 bits of whole cycles, 32 bits of fraction). The carrier
+rate ``F`` is a signed 32-bit number in units of 2^-32 cycle per sample.
+The phase for sample ``n`` of a visit is ``PHI(n) = PHI(0) + n*F``, modulo
+2^64, with ``F`` sign-extended. ``PHI(0)`` is the phase at the first
+sample of the block. After the visit the stored phase is ``PHI(512)``, so
+a phase after any number of visits equals uninterrupted accumulation.
+
+Sine and cosine come from the top four fraction bits, ``k = PHI[31:28]``:
+
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+k      0    1    2    3    4    5    6    7    8    9    10   11   12   13   14   15
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+SIN    1    2    2    3    3    2    2    1    -1   -2   -2   -3   -3   -2   -2   -1
+COS    3    2    2    1    -1   -2   -2   -3   -3   -2   -2   -1   1    2    2    3
+=====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+
+These are ``round(3 sin(2 pi (k + 1/2) / 16))`` and the cosine of the same
+angle. A sample with levels ``LI`` and ``LQ`` is wiped off as
+
+* ``WI = LI*COS + LQ*SIN``
+* ``WQ = LQ*COS - LI*SIN``
+
+which multiplies it by ``exp(-j theta)``. ``WI`` and ``WQ`` lie in -90 to
++90. A signal at a Doppler of ``+fd`` Hz is tracked with
+``F = round(fd / fs * 2^32)``, where ``fs`` is the sample rate.
+
+Code NCO
+--------
+
+The prompt code phase ``P`` is a chip index ``P_INT`` (24 bits) and a
+fraction ``P_FRAC`` (32 bits, units of 2^-32 chip). The code rate ``R`` is
+an unsigned 32-bit number in units of 2^-32 chip per sample, so every rate
+is below one chip per sample. For sample ``n`` of a visit the phase is
+``P(n) = P(0) + n*R``. Because ``R`` is below one chip, ``P_INT`` grows by
+at most one per sample. When it reaches the signal's code length ``L``,
+it wraps to zero at that sample, and that sample holds a code epoch. The
+code length must be at least 64 chips, so a group of eight samples holds
+at most one code epoch.
+
+The phase at sample ``n`` is always the phase after any wrap at ``n``.
+Sample ``n`` holds a code epoch when the step from sample ``n-1`` wrapped,
+that is when ``P(n-1) + R`` reached ``L`` chips, with ``R`` the rate in
+force for sample ``n-1``. For sample 0 of a block this is decided with the
+previous block's rate, so a rate change at the block boundary does not
+move an epoch. For sample 0 of a commit's target block there is no
+previous sample in the track, and sample 0 holds an epoch when
+``P_INT(0) = 0`` and ``P_FRAC(0) < R``, with ``R`` the committed code
+rate. A commit of a continuous track thus reproduces it exactly.
+
+Tap offsets
+-----------
+
+Each channel has five taps, numbered 0 to 4, with signed 10-bit offsets
+``D_t`` in units of 1/256 chip, configured per channel. Offsets must lie in
+-256 to +256 (one chip either way). The usual set is very early, early,
+prompt, late, very late, but nothing in the hardware depends on the order.
+Tap ``t`` of sample ``n`` uses the code at phase ``P(n) + D_t/256``. The
+integer part of that phase, taken on the continuous chip stream, selects
+the chip. A tap phase below zero or at ``L`` or above reads the previous
+or next code period, because the chip stream is continuous.
+
+Code chips
+----------
+
+A signal is defined by an entry of the eight-entry signal table, and each
+channel's configuration holds the PRN-specific parts (LFSR initial states,
+or the memory-code base).
+
+**LFSR codes.** Each of the two registers is a Fibonacci LFSR of length
+``N`` (1 to 32; length 0 disables the second register, which then outputs
+zero). Its state is ``s[N-1:0]``, where ``s[0]`` is stage 1. The output is
+``s[N-1]``. One step computes ``f = XOR of s[j] AND taps[j]`` for ``j < N``
+and sets ``s = {s[N-2:0], f}``. The chip is the XOR of the two outputs.
+
+Each register also counts its steps. When the count after a step equals
+the register's reload count (a reload count of zero means never), the
+register is set to its initial state instead of the shifted state and its
+count to zero. At the end of a code period (after chip ``L-1``) both
+registers are set to their initial states and both counts to zero. Chip 0
+of a period is thus the output of the initial states.
+
+For GPS C/A, for example, register 1 is G1 (length 10, taps ``0x204``,
+initial state ``0x3FF``), register 2 is G2 (length 10, taps ``0x3A6``,
+initial state chosen per PRN) and the code length is 1,023. For GPS L5
+the XA register has a reload count of 8,190.
+
+**Memory codes.** Chip ``n`` of a memory code is bit
+``(256*B + n) mod 131072`` of the code memory, where ``B`` is the
+channel's memory-code base (a word address). Bit ``x`` of the code memory
+is bit ``x mod 32`` of the host register at ``0x4000 + 4*(x / 32)``.
+
+**Chip sign.** A chip (or replica bit) of 0 stands for +1 and a chip of 1
+for -1.
+
+**Square BOC.** When the signal's ``boc_k`` is not zero, the replica bit
+of tap ``t`` at sample ``n`` is the code chip XOR a subcarrier bit. With
+the tap phase's chip index ``m`` (inside the period, 0 to ``L-1``) and
+``u`` the top eight bits of its fraction, the subcarrier bit is
+
+``((k*u + 128*c) >> 8) + (k AND m AND 1)``, modulo 2,
+
+where ``k = boc_k`` (1 to 15 half-periods per chip) and ``c = boc_cos``
+(0 for sine phasing, 1 for cosine phasing). For BOC(1,1), ``k = 2``.
+
+Taps and accumulation
+---------------------
+
+For each group, each tap ``t`` and each lane ``i`` the replica sign
+``r = +1`` or ``-1`` multiplies the wiped-off sample, and the group's
+lanes are summed for ``I`` and for ``Q``. When the group holds an
+integration boundary at lane ``e``, lanes below ``e`` are summed into the
+closing integration and lanes ``e`` and above into the opening one.
+
+Accumulators are 28-bit signed, one per tap and component. Each group's
+partial sum is added to the accumulator and the result is clamped to
+-2^27 .. 2^27-1. A clamp sets the integration's saturated flag, which is
+reported in its dump. A group's partial sum never saturates on its own
+(eight lanes of at most 90).
+
+Integration and dumps
+---------------------
+
+A channel integrates ``N`` code periods (``int_periods``, 1 to 255). Its
+context holds ``int_count``, the number of code epochs left up to and
+including the next integration boundary (1 to ``N``), and
+``period_index``, a 16-bit count of code epochs that wraps. At every code
+epoch ``period_index`` increments. Then, if ``int_count`` is 1, the epoch
+is an integration boundary and ``int_count`` is set to ``N``. Otherwise
+``int_count`` decrements. Software sets the alignment through the
+``int_count`` and ``period_index`` of a commit.
+
+At a boundary the closing integration is dumped if the channel is
+accumulating. The dump carries the accumulator values including the lanes
+before the boundary, the sample index of the boundary sample, the
+``period_index`` after its increment at that epoch, the channel's
+generation, and the flags. Then the accumulators restart from the lanes
+at and after the boundary, and the channel is accumulating. A channel that
+was not accumulating (just after a commit) starts accumulating at its
+first boundary and makes no dump there.
+
+A dump belongs to the block that holds its boundary sample and is emitted
+during that block's visit. One visit can hold at most one boundary. A
+second boundary in one visit is a channel error: the channel is disabled
+at that sample, its error flag is set, an event record reports it and the
+error interrupt is raised. The first boundary's dump is still emitted, the
+second makes none, and the visit makes no measurement record.
+
+Dump flags (in the record header):
+
+=========  ======================================================
+Bit        Meaning
+=========  ======================================================
+0          invalid: the integration spans samples of a lost block
+1          saturated: an accumulator was clamped
+2          truncated: the integration was cut short by a commit
+=========  ======================================================
+
+Measurements
+------------
+
+The timebase schedules measurement epochs at ``E_k = E_0 + k*M`` for
+``k = 0, 1, ...``, where ``E_0`` is the programmed start index and ``M``
+the programmed period in samples, at least 512. Each block passing from
+the ingest to the correlator gets at most one epoch tag:
+
+* If the next scheduled epoch lies in the block, the block is tagged with
+  its offset, and the schedule advances by ``M``.
+* If the next scheduled epoch lies before the block's first sample, the
+  epoch is late. The block is tagged with offset 0 and the late flag, and
+  the schedule advances by ``M``. A schedule that fell far behind thus
+  catches up one block at a time.
+* Otherwise the block is not tagged.
+
+For a tagged block, every channel that is enabled at the tagged sample
+makes a measurement record during the block's visit: the sample index
+``512b + offset``, the carrier phase ``PHI(offset)``, the carrier and code
+rates in force in the block, the code phase ``P(offset)``, and the
+channel's ``period_index`` and ``int_count`` as they stand at that sample
+(after any code epoch at that sample). All channels latch at one sample
+index by construction. Lost blocks are tagged too, and the record then
+carries the lost flag.
+
+Measurement flags:
+
+=========  ======================================================
+Bit        Meaning
+=========  ======================================================
+0          late: the scheduled epoch had passed
+1          lost: the block was lost
+2          accumulating: the channel was accumulating at the sample
+=========  ======================================================
+
+Loop-status fields are zero in this release.
+
+Lost blocks
+-----------
+
+In a lost block every enabled channel is visited. Its carrier and code
+NCOs and its code generator advance through the 512 samples exactly as in
+a ready block, code epochs and integration boundaries included, but
+nothing is accumulated. The integration that is open during the block and
+the one opened by a boundary inside it are flagged invalid. Their dumps
+carry whatever was accumulated outside the lost block.
+
+NCO commands
+------------
+
+An NCO command replaces a channel's carrier rate and code rate from the
+first sample of a block. A host command names its target block, or asks
+for the channel's next visit. A command waits in the channel's pending
+slot. At the visit of block ``b``:
+
+* a command whose target is ``b`` is applied from sample 0 of ``b``;
+* a command whose target is below ``b`` is applied from sample 0 of ``b``
+  and reported late;
+* a next-visit command is applied at the first visit that starts after the
+  command was accepted.
+
+Every applied host command makes an event record with the block it took
+effect in, so software and the reference model know exactly where the
+rates changed. A newer command for the same channel replaces a pending one.
+A commit discards a pending command of its channel (reported as
+cancelled). Each command carries the generation of its channel when it was
+accepted, and a command whose generation no longer matches the channel's
+is dropped and reported as stale.
+
+Commits
+-------
+
+A commit starts, stops or reprograms a channel at a target block. It
+carries the channel's whole configuration word and the new track:
+
+* code phase (``P_INT``, ``P_FRAC``) at sample 0 of the target block;
+* LFSR states and step counts for chip ``P_INT - 1`` (modulo ``L``), the
+  chip just behind the prompt;
+* code rate, carrier rate and carrier phase at sample 0;
+* ``int_count`` and ``period_index`` (alignment).
+
+At the visit of the target block the commit is applied before anything
+else of that visit:
+
+1. If the channel was enabled and accumulating, its open integration is
+   dumped flagged truncated, with the sample index of sample 0 of the
+   target block and the current ``period_index``. This dump does not count
+   toward the one-boundary rule.
+2. The configuration word is written to the channel's configuration, so
+   every chip of the target block and after comes from the new code, and
+   every chip before it came from the old one.
+3. The channel's state is replaced by the committed track, a pending NCO
+   command is discarded, the generation number increments (modulo 256),
+   and the channel is not accumulating until the new code's first
+   integration boundary.
+4. A start commit enables the channel and a stop commit disables it.
+5. An event record reports the commit as applied.
+
+A commit whose target block is already behind the channel's next visit is
+refused and reported late, because its code state belongs to that block.
+Up to eight commits can be pending, at most one per channel. They are
+matched by channel, so the order in which software commits does not
+matter.
+
+A stop commit still makes its truncated dump, but no measurement in its
+block. A start commit makes its channel measure from the target block on.
+
+Front-end reset
+---------------
+
+A front-end reset alone restarts the sample index at zero. The core marks
+the block that was being filled as lost, and then handles a restart marker
+in block order: every channel is stopped with its error flag set, every
+pending commit and host NCO command is cancelled and reported, the
+measurement-epoch schedule is switched off and reported, an event record
+reports the restart, and the error interrupt is raised. Blocks are then
+accepted from index zero.
