@@ -1,0 +1,32 @@
+// Reset synchronizer, asynchronous assert and synchronous release
+module mgb_reset_sync #(
+    parameter int unsigned Stages = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [Stages-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[Stages-1];
+
+  if (Stages < 2) begin : gen_stages_check
+    $error("mgb_reset_sync needs at least two stages");
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, Stages));
+`endif
+
+endmodule
