@@ -1,0 +1,415 @@
+// Sample counter, time marks, pulse output and measurement-epoch tags
+//
+// The front-end side counts accepted samples, captures the count at a
+// synchronized time-mark edge and drives the pulse output from settings
+// that arrive as a whole through a handshake crossing. The core side keeps
+// the measurement-epoch schedule and tags every block event passing from
+// the ingest to the correlator with the epoch it holds. Each side is reset
+// only by its own domain's reset, and the crossings carry the other one.
+module mgb_timebase #(
+    parameter mgb_pkg::mgb_cfg_t Cfg = mgb_pkg::MgbDefaultCfg,
+    parameter type mark_t = mgb_pkg::mgb_mark_t,
+    parameter type pulse_cfg_t = mgb_pkg::mgb_pulse_cfg_t,
+    parameter type epoch_cfg_t = mgb_pkg::mgb_epoch_cfg_t,
+    parameter type block_t = mgb_pkg::mgb_block_t,
+    parameter type block_tag_t = mgb_pkg::mgb_block_tag_t
+) (
+    // Core domain
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // Front-end domain
+    input  logic                                       fe_clk_i,
+    input  logic                                       fe_rst_ni,
+    input  logic                                       fe_valid_i,
+    output logic       [mgb_pkg::SampleIndexWidth-1:0] fe_index_o,
+    output logic                                       fe_accept_o,
+    // Time mark and pulse pins
+    input  logic                                       time_mark_i,
+    output logic                                       pulse_o,
+    // Captured marks
+    output logic                                       mark_valid_o,
+    output mark_t                                      mark_o,
+    // Pulse settings
+    input  logic                                       pulse_valid_i,
+    output logic                                       pulse_ready_o,
+    input  pulse_cfg_t                                 pulse_cfg_i,
+    // Epoch schedule
+    input  logic                                       epoch_load_i,
+    input  epoch_cfg_t                                 epoch_cfg_i,
+    input  logic                                       epoch_stop_i,
+    output logic                                       epoch_enabled_o,
+    output logic                                       epoch_cancelled_o,
+    // Block events in and tagged blocks out
+    input  logic                                       block_valid_i,
+    output logic                                       block_ready_o,
+    input  block_t                                     block_i,
+    output logic                                       tag_valid_o,
+    input  logic                                       tag_ready_i,
+    output block_tag_t                                 tag_o
+);
+  import mgb_pkg::*;
+
+  localparam int unsigned OverrunWidth = 8;
+  localparam int unsigned PulseWidthBits = 32;
+  localparam int unsigned EpochPeriodWidth = 32;
+  localparam logic [OverrunWidth-1:0] OverrunMax = '1;
+
+  logic unused_cfg;
+  assign unused_cfg = ^Cfg;
+
+  // Reset synchronizers
+  logic fe_rst_n;
+  logic rst_n;
+
+  mgb_reset_sync u_fe_reset_sync (
+      .clk_i (fe_clk_i),
+      .rst_ni(fe_rst_ni),
+      .rst_no(fe_rst_n)
+  );
+
+  mgb_reset_sync u_core_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Front-end domain
+
+  // Sample counter
+  logic [SampleIndexWidth-1:0] fe_index_q;
+  logic                        fe_accept;
+
+  assign fe_accept = fe_valid_i && fe_rst_n;
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      fe_index_q <= '0;
+    end else if (fe_accept) begin
+      fe_index_q <= fe_index_q + 1'b1;
+    end
+  end
+
+  assign fe_index_o  = fe_index_q;
+  assign fe_accept_o = fe_accept;
+
+  // Time-mark edge
+  // The synchronizer and delay flop reset high, so a mark input that is
+  // already high when the reset ends is not taken as an edge.
+  logic mark_level;
+  logic mark_delay_q;
+  logic mark_edge;
+
+  mgb_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) u_mark_sync (
+      .clk_i (fe_clk_i),
+      .rst_ni(fe_rst_n),
+      .d_i   (time_mark_i),
+      .q_o   (mark_level)
+  );
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      mark_delay_q <= 1'b1;
+    end else begin
+      mark_delay_q <= mark_level;
+    end
+  end
+
+  assign mark_edge = mark_level && !mark_delay_q;
+
+  // Mark capture and overruns
+  logic                     mark_src_ready;
+  logic                     mark_send;
+  logic  [OverrunWidth-1:0] mark_overruns_q;
+  mark_t                    mark_capture;
+
+  assign mark_send = mark_edge && mark_src_ready;
+  assign mark_capture.index = fe_index_q;
+  assign mark_capture.overruns = mark_overruns_q;
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      mark_overruns_q <= '0;
+    end else if (mark_send) begin
+      mark_overruns_q <= '0;
+    end else if (mark_edge && mark_overruns_q != OverrunMax) begin
+      mark_overruns_q <= mark_overruns_q + 1'b1;
+    end
+  end
+
+  mgb_cdc_handshake #(
+      .data_t(mark_t)
+  ) u_mark_cdc (
+      .src_clk_i  (fe_clk_i),
+      .src_rst_ni (fe_rst_n),
+      .src_valid_i(mark_send),
+      .src_ready_o(mark_src_ready),
+      .src_data_i (mark_capture),
+      .dst_clk_i  (clk_i),
+      .dst_rst_ni (rst_n),
+      .dst_valid_o(mark_valid_o),
+      .dst_data_o (mark_o)
+  );
+
+  // Pulse settings crossing
+  logic       pulse_arrive;
+  pulse_cfg_t pulse_arrive_cfg;
+
+  mgb_cdc_handshake #(
+      .data_t(pulse_cfg_t)
+  ) u_pulse_cdc (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (rst_n),
+      .src_valid_i(pulse_valid_i),
+      .src_ready_o(pulse_ready_o),
+      .src_data_i (pulse_cfg_i),
+      .dst_clk_i  (fe_clk_i),
+      .dst_rst_ni (fe_rst_n),
+      .dst_valid_o(pulse_arrive),
+      .dst_data_o (pulse_arrive_cfg)
+  );
+
+  // Staged pulse settings
+  // Arrived settings wait here and replace the active ones as a whole at
+  // the next accepted sample, which is also evaluated with them.
+  logic                        staged_q;
+  logic                        staged_enable_q;
+  logic [SampleIndexWidth-1:0] staged_rise_q;
+  logic [SampleIndexWidth-1:0] staged_end_q;
+  logic [  PulseWidthBits-1:0] staged_period_q;
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      staged_q        <= 1'b0;
+      staged_enable_q <= 1'b0;
+      staged_rise_q   <= '0;
+      staged_end_q    <= '0;
+      staged_period_q <= '0;
+    end else if (pulse_arrive) begin
+      staged_q        <= 1'b1;
+      staged_enable_q <= pulse_arrive_cfg.enable;
+      staged_rise_q   <= pulse_arrive_cfg.target;
+      staged_end_q    <= pulse_arrive_cfg.target + SampleIndexWidth'(pulse_arrive_cfg.width);
+      staged_period_q <= pulse_arrive_cfg.period;
+    end else if (fe_accept) begin
+      staged_q <= 1'b0;
+    end
+  end
+
+  // Active pulse window
+  logic                        pulse_enable_q;
+  logic                        pulse_high_q;
+  logic [SampleIndexWidth-1:0] pulse_rise_q;
+  logic [SampleIndexWidth-1:0] pulse_end_q;
+  logic [  PulseWidthBits-1:0] pulse_period_q;
+  logic                        pulse_q;
+
+  logic                        window_enable;
+  logic                        window_high;
+  logic [SampleIndexWidth-1:0] window_rise;
+  logic [SampleIndexWidth-1:0] window_end;
+  logic [  PulseWidthBits-1:0] window_period;
+  logic                        window_opens;
+  logic                        window_closes;
+  logic                        window_passed;
+  logic                        window_advance;
+
+  assign window_enable = staged_q ? staged_enable_q : pulse_enable_q;
+  assign window_high   = staged_q ? 1'b0 : pulse_high_q;
+  assign window_rise   = staged_q ? staged_rise_q : pulse_rise_q;
+  assign window_end    = staged_q ? staged_end_q : pulse_end_q;
+  assign window_period = staged_q ? staged_period_q : pulse_period_q;
+
+  // A window of zero width (end equal to rise) never opens and is skipped
+  // like a target that has passed.
+  assign window_opens = !window_high && fe_index_q == window_rise && window_rise != window_end;
+  assign window_passed = !window_high && !window_opens && fe_index_q >= window_rise;
+  assign window_closes = window_high && fe_index_q >= window_end;
+  assign window_advance = window_enable && (window_closes || window_passed);
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      pulse_enable_q <= 1'b0;
+      pulse_high_q   <= 1'b0;
+      pulse_rise_q   <= '0;
+      pulse_end_q    <= '0;
+      pulse_period_q <= '0;
+      pulse_q        <= 1'b0;
+    end else if (fe_accept) begin
+      pulse_enable_q <= window_enable;
+      pulse_rise_q   <= window_rise;
+      pulse_end_q    <= window_end;
+      pulse_period_q <= window_period;
+      pulse_high_q   <= window_enable && (window_opens || (window_high && !window_closes));
+      pulse_q        <= window_enable && (window_opens || (window_high && !window_closes));
+
+      // Next window
+      // A single pulse (period 0) switches itself off after its window.
+      if (window_advance) begin
+        if (window_period == '0) begin
+          pulse_enable_q <= 1'b0;
+        end else begin
+          pulse_rise_q <= window_rise + SampleIndexWidth'(window_period);
+          pulse_end_q  <= window_end + SampleIndexWidth'(window_period);
+        end
+      end
+    end
+  end
+
+  assign pulse_o = pulse_q;
+
+  // Core domain
+
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // Epoch schedule
+  // The epoch after the current one is kept precomputed, so a block can
+  // consume an epoch every cycle while its 64-bit add runs in a stage of
+  // its own. After a load the schedule waits one cycle for that add.
+  logic                        epoch_on_q;
+  logic                        epoch_next_ok_q;
+  logic [SampleIndexWidth-1:0] epoch_current_q;
+  logic [SampleIndexWidth-1:0] epoch_next_q;
+  logic [EpochPeriodWidth-1:0] epoch_period_q;
+  logic                        epoch_cancelled_q;
+
+  logic                        block_take;
+  logic                        block_is_restart;
+  logic [ BlockIndexWidth-1:0] epoch_block;
+  logic                        epoch_here;
+  logic                        epoch_late;
+  logic                        epoch_tag;
+  logic                        epoch_consume;
+  logic                        epoch_cancel;
+  logic                        epoch_wait;
+
+  assign block_is_restart = block_i.kind == BlockRestart;
+  assign epoch_block = epoch_current_q[SampleIndexWidth-1:BlockOffsetWidth];
+  assign epoch_here = epoch_block == block_i.block;
+  assign epoch_late = epoch_block < block_i.block;
+  assign epoch_tag = epoch_on_q && !block_is_restart && (epoch_here || epoch_late);
+
+  assign epoch_wait = epoch_on_q && !epoch_next_ok_q;
+  assign block_ready_o = run_q && (!tag_valid_o || tag_ready_i) && !epoch_wait;
+  assign block_take = block_valid_i && block_ready_o;
+  assign epoch_consume = block_take && epoch_tag;
+  assign epoch_cancel = block_take && block_is_restart && epoch_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_on_q        <= 1'b0;
+      epoch_next_ok_q   <= 1'b0;
+      epoch_current_q   <= '0;
+      epoch_next_q      <= '0;
+      epoch_period_q    <= '0;
+      epoch_cancelled_q <= 1'b0;
+    end else begin
+      epoch_cancelled_q <= epoch_cancel;
+
+      if (epoch_consume) begin
+        epoch_current_q <= epoch_next_q;
+        epoch_next_q    <= epoch_next_q + SampleIndexWidth'(epoch_period_q);
+      end else if (!epoch_next_ok_q) begin
+        epoch_next_q    <= epoch_current_q + SampleIndexWidth'(epoch_period_q);
+        epoch_next_ok_q <= 1'b1;
+      end
+
+      if (epoch_cancel || epoch_stop_i) begin
+        epoch_on_q <= 1'b0;
+      end
+
+      // A load in the cycle a restart marker passes starts the new
+      // schedule after the old one has been cancelled.
+      if (epoch_load_i) begin
+        epoch_on_q      <= 1'b1;
+        epoch_next_ok_q <= 1'b0;
+        epoch_current_q <= epoch_cfg_i.start;
+        epoch_period_q  <= epoch_cfg_i.period;
+      end
+    end
+  end
+
+  assign epoch_enabled_o   = epoch_on_q;
+  assign epoch_cancelled_o = epoch_cancelled_q;
+
+  // Tag register
+  logic       tag_valid_q;
+  block_tag_t tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+      tag_q       <= '0;
+    end else if (block_ready_o) begin
+      tag_valid_q <= block_valid_i;
+      if (block_valid_i) begin
+        tag_q.blk          <= block_i;
+        tag_q.epoch        <= epoch_tag;
+        tag_q.epoch_late   <= epoch_tag && epoch_late;
+        tag_q.epoch_offset <= epoch_late ? '0 : epoch_current_q[BlockOffsetWidth-1:0];
+      end
+    end
+  end
+
+  assign tag_valid_o = tag_valid_q;
+  assign tag_o       = tag_q;
+
+`ifndef SYNTHESIS
+  // Tag output handshake
+  tag_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      tag_valid_o && !tag_ready_i |=> tag_valid_o && $stable(
+      tag_o
+  ));
+
+  // Restart markers pass untagged
+  tag_restart_untagged_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      tag_valid_o && tag_o.blk.kind == BlockRestart |-> !tag_o.epoch);
+
+  // Late tags carry offset zero
+  tag_late_offset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      tag_valid_o && tag_o.epoch_late |-> tag_o.epoch && tag_o.epoch_offset == '0);
+
+  // Nothing accepted while in reset or before the first cycle after it
+  block_reset_a :
+  assert property (@(posedge clk_i) !run_q |-> !block_ready_o);
+
+  // The consumed epoch always has its successor ready
+  epoch_next_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      epoch_consume |-> epoch_next_ok_q &&
+      epoch_next_q == epoch_current_q + SampleIndexWidth'(epoch_period_q));
+
+  // Sample counter moves by one per accepted sample
+  fe_index_step_a :
+  assert property (@(posedge fe_clk_i) disable iff (!fe_rst_n) fe_accept |=> fe_index_q == $past(
+      fe_index_q
+  ) + 1'b1);
+
+  fe_index_hold_a :
+  assert property (@(posedge fe_clk_i) disable iff (!fe_rst_n) !fe_accept |=> $stable(fe_index_q));
+
+  // Pulse output changes only when a sample is accepted
+  pulse_hold_a :
+  assert property (@(posedge fe_clk_i) disable iff (!fe_rst_n) !fe_accept |=> $stable(pulse_q));
+
+  // Overrun count saturates and never wraps
+  mark_overrun_saturate_a :
+  assert property (@(posedge fe_clk_i) disable iff (!fe_rst_n)
+      mark_overruns_q == OverrunMax && !mark_send |=> mark_overruns_q == OverrunMax);
+`endif
+
+endmodule
