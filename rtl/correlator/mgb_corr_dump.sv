@@ -1,0 +1,531 @@
+// Correlator visit end and record formation
+//
+// We finish visit slots in order: store the channel context, emit the visit's
+// records one per cycle (truncated dump, dump, measurement, then events) and
+// free the slot. Events that belong to no visit (host cancels, stale loop
+// commands, a front-end restart) are owed per channel and fill idle cycles.
+module mgb_corr_dump
+  import mgb_pkg::*;
+#(
+    parameter mgb_cfg_t Cfg = MgbDefaultCfg,
+    parameter type code_ctx_t = mgb_code_ctx_t,
+    parameter type rec_item_t = mgb_rec_item_t,
+    localparam int unsigned NumChannels = Cfg.NumChannels
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Visit slots and outcome
+    input mgb_corr_visit_t  [VisitSlots-1:0] slot_i,
+    input logic             [VisitSlots-1:0] slot_valid_i,
+    input mgb_corr_result_t [VisitSlots-1:0] result_i,
+    input logic             [VisitSlots-1:0] done_i,
+
+    // Code generator state after a visit
+    input logic                         cg_store_valid_i,
+    input logic      [ChannelWidth-1:0] cg_store_channel_i,
+    input code_ctx_t                    cg_store_i,
+
+    // Channel state and owed events
+    input  logic                                            stop_i,
+    input  logic [    NumChannels-1:0][GenerationWidth-1:0] generation_i,
+    input  logic                                            cancel_event_valid_i,
+    input  logic [   ChannelWidth-1:0]                      cancel_event_channel_i,
+    input  logic                                            stale_event_valid_i,
+    input  logic [   ChannelWidth-1:0]                      stale_event_channel_i,
+    input  logic [BlockIndexWidth-1:0]                      stale_event_block_i,
+    input  logic                                            restart_valid_i,
+    input  logic [    NumChannels-1:0]                      restart_stopped_i,
+    input  logic [    NumChannels-1:0]                      restart_commits_i,
+    input  logic [    NumChannels-1:0]                      restart_commands_i,
+    output logic                                            events_busy_o,
+    output logic                                            busy_o,
+
+    // Records
+    output logic      rec_valid_o,
+    output rec_item_t rec_o,
+
+    // Slot release and channel updates
+    output logic                       slot_free_valid_o,
+    output logic [ VisitSlotWidth-1:0] slot_free_index_o,
+    output logic                       store_valid_o,
+    output logic [  RingAddrWidth-1:0] store_addr_o,
+    output logic [   ContextWidth-1:0] store_data_o,
+    output logic                       error_set_valid_o,
+    output logic [   ChannelWidth-1:0] error_set_channel_o,
+    output logic                       loop_set_valid_o,
+    output logic [   ChannelWidth-1:0] loop_set_channel_o,
+    output logic                       chan_error_irq_o,
+    output logic [BlockIndexWidth-1:0] block_index_o,
+    output logic                       block_lost_o
+);
+
+  localparam int unsigned RecordKinds = 10;
+  localparam int unsigned KindWidth = 4;
+  localparam int unsigned WordSelectWidth = 2;
+  localparam int unsigned OwedKinds = 4;
+
+  typedef enum logic [KindWidth-1:0] {
+    KindTruncated = 4'd0,
+    KindDump = 4'd1,
+    KindMeas = 4'd2,
+    KindCommitLate = 4'd3,
+    KindCommandCancelled = 4'd4,
+    KindCommitApplied = 4'd5,
+    KindCommandStale = 4'd6,
+    KindCommandApplied = 4'd7,
+    KindChannelError = 4'd8,
+    KindBlockLost = 4'd9
+  } kind_e;
+
+  function automatic logic [ChannelWidth:0] first_set(input logic [NumChannels-1:0] mask);
+    logic [ChannelWidth:0] result;
+    result = '0;
+    for (int c = NumChannels - 1; c >= 0; c--) begin
+      if (mask[c]) begin
+        result = {1'b1, ChannelWidth'(c)};
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [KindWidth:0] first_kind(input logic [RecordKinds-1:0] mask);
+    logic [KindWidth:0] result;
+    result = '0;
+    for (int k = RecordKinds - 1; k >= 0; k--) begin
+      if (mask[k]) begin
+        result = {1'b1, KindWidth'(k)};
+      end
+    end
+    return result;
+  endfunction
+
+  // Code generator store, held until the visit end takes it
+  logic store_held_q;
+  logic [ChannelWidth-1:0] store_channel_q;
+  code_ctx_t store_ctx_q;
+  logic store_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_held_q <= 1'b0;
+      store_channel_q <= '0;
+    end else begin
+      if (store_take) begin
+        store_held_q <= 1'b0;
+      end
+      if (cg_store_valid_i) begin
+        store_held_q <= 1'b1;
+        store_channel_q <= cg_store_channel_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cg_store_valid_i) begin
+      store_ctx_q <= cg_store_i;
+    end
+  end
+
+  // Visit end sequencer
+  logic [VisitSlotWidth-1:0] seq_slot_q;
+  logic running_q;
+  logic [RecordKinds-1:0] pending_q;
+  logic store_needed_q;
+  logic [WordSelectWidth-1:0] store_word_q;
+  logic start;
+  logic finish;
+  logic [RecordKinds-1:0] kinds;
+  logic [KindWidth:0] next_kind;
+  logic seq_emit;
+  logic store_write;
+  mgb_chan_ctx_t channel_context;
+
+  assign start = !running_q && slot_valid_i[seq_slot_q] && done_i[seq_slot_q];
+  assign finish = running_q && (pending_q == '0) && !store_needed_q;
+  assign next_kind = first_kind(pending_q);
+  assign seq_emit = running_q && next_kind[KindWidth];
+  assign store_write = running_q && store_needed_q && store_held_q;
+  assign store_take = store_write && (store_word_q == 2'd3);
+
+  always_comb begin
+    kinds = '0;
+    kinds[KindTruncated] = slot_i[seq_slot_q].truncated;
+    kinds[KindDump] = result_i[seq_slot_q].dump;
+    kinds[KindMeas] = slot_i[seq_slot_q].latch && result_i[seq_slot_q].meas && !result_i[seq_slot_q].error;
+    kinds[KindCommitLate] = slot_i[seq_slot_q].commit_late;
+    kinds[KindCommandCancelled] = slot_i[seq_slot_q].command_cancelled;
+    kinds[KindCommitApplied] = slot_i[seq_slot_q].commit_applied;
+    kinds[KindCommandStale] = slot_i[seq_slot_q].command_stale;
+    kinds[KindCommandApplied] = slot_i[seq_slot_q].command_applied;
+    kinds[KindChannelError] = result_i[seq_slot_q].error;
+    kinds[KindBlockLost] = slot_i[seq_slot_q].block_last && slot_i[seq_slot_q].lost;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_slot_q <= '0;
+      running_q <= 1'b0;
+      pending_q <= '0;
+      store_needed_q <= 1'b0;
+      store_word_q <= '0;
+    end else begin
+      if (start) begin
+        running_q <= 1'b1;
+        pending_q <= kinds;
+        store_needed_q <= slot_i[seq_slot_q].stream;
+        store_word_q <= '0;
+      end
+      if (seq_emit) begin
+        pending_q[next_kind[KindWidth-1:0]] <= 1'b0;
+      end
+      if (store_write) begin
+        store_word_q <= store_word_q + 1'b1;
+        if (store_word_q == 2'd3) begin
+          store_needed_q <= 1'b0;
+        end
+      end
+      if (finish) begin
+        running_q  <= 1'b0;
+        seq_slot_q <= seq_slot_q + 1'b1;
+      end
+    end
+  end
+
+  // Context words after the visit
+  always_comb begin
+    channel_context = '0;
+    channel_context.code = store_ctx_q;
+    channel_context.carrier_phase = result_i[seq_slot_q].end_phase;
+    channel_context.carrier_rate = slot_i[seq_slot_q].carrier_rate;
+    channel_context.int_count = result_i[seq_slot_q].end_int_count;
+    channel_context.period_index = result_i[seq_slot_q].end_period_index;
+    channel_context.accumulating = result_i[seq_slot_q].end_accumulating;
+    channel_context.int_invalid = result_i[seq_slot_q].end_invalid;
+    channel_context.int_saturated = result_i[seq_slot_q].end_saturated;
+    channel_context.acc = result_i[seq_slot_q].end_acc;
+  end
+
+  assign store_valid_o = store_write;
+  assign store_addr_o  = {slot_i[seq_slot_q].channel, store_word_q};
+  assign store_data_o  = channel_context[ContextWidth*store_word_q+:ContextWidth];
+
+  // Channel updates when the visit finishes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_set_valid_o <= 1'b0;
+      error_set_channel_o <= '0;
+      loop_set_valid_o <= 1'b0;
+      loop_set_channel_o <= '0;
+      chan_error_irq_o <= 1'b0;
+      block_index_o <= '0;
+      block_lost_o <= 1'b0;
+    end else begin
+      error_set_valid_o <= finish && result_i[seq_slot_q].error;
+      error_set_channel_o <= slot_i[seq_slot_q].channel;
+      loop_set_valid_o <= seq_emit && (next_kind[KindWidth-1:0] == KindDump) &&
+          slot_i[seq_slot_q].loop_mode;
+      loop_set_channel_o <= slot_i[seq_slot_q].channel;
+      chan_error_irq_o <= (finish && result_i[seq_slot_q].error) ||
+          (restart_valid_i && (restart_stopped_i != '0));
+      block_lost_o <= finish && slot_i[seq_slot_q].block_last && slot_i[seq_slot_q].lost;
+      if (finish && slot_i[seq_slot_q].block_last) begin
+        block_index_o <= slot_i[seq_slot_q].block;
+      end
+    end
+  end
+
+  // The slot is freed one cycle after the channel updates are registered
+  logic free_q;
+  logic [VisitSlotWidth-1:0] free_index_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= 1'b0;
+      free_index_q <= '0;
+    end else begin
+      free_q <= finish;
+      free_index_q <= seq_slot_q;
+    end
+  end
+
+  assign slot_free_valid_o = free_q;
+  assign slot_free_index_o = free_index_q;
+
+  // Owed events
+  logic [NumChannels-1:0] owed_fe_commit_q;
+  logic [NumChannels-1:0] owed_fe_command_q;
+  logic owed_restart_q;
+  logic [NumChannels-1:0] restart_detail_q;
+  logic [NumChannels-1:0] owed_cancel_q;
+  logic [NumChannels-1:0] owed_stale_q;
+  logic [ChannelWidth:0] fe_commit_first;
+  logic [ChannelWidth:0] fe_command_first;
+  logic [ChannelWidth:0] cancel_first;
+  logic [ChannelWidth:0] stale_first;
+  logic owed_emit;
+  logic [OwedKinds-1:0] owed_select;
+
+  assign fe_commit_first = first_set(owed_fe_commit_q);
+  assign fe_command_first = first_set(owed_fe_command_q);
+  assign cancel_first = first_set(owed_cancel_q);
+  assign stale_first = first_set(owed_stale_q);
+
+  always_comb begin
+    owed_select = '0;
+    if (fe_commit_first[ChannelWidth]) begin
+      owed_select[0] = 1'b1;
+    end else if (fe_command_first[ChannelWidth]) begin
+      owed_select[1] = 1'b1;
+    end else if (owed_restart_q) begin
+      owed_select[2] = 1'b1;
+    end else if (cancel_first[ChannelWidth] || stale_first[ChannelWidth]) begin
+      owed_select[3] = 1'b1;
+    end
+  end
+
+  assign owed_emit = !seq_emit && !stop_i && (owed_select != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_fe_commit_q <= '0;
+      owed_fe_command_q <= '0;
+      owed_restart_q <= 1'b0;
+      restart_detail_q <= '0;
+      owed_cancel_q <= '0;
+      owed_stale_q <= '0;
+    end else begin
+      if (owed_emit) begin
+        if (owed_select[0]) begin
+          owed_fe_commit_q[fe_commit_first[ChannelWidth-1:0]] <= 1'b0;
+        end
+        if (owed_select[1]) begin
+          owed_fe_command_q[fe_command_first[ChannelWidth-1:0]] <= 1'b0;
+        end
+        if (owed_select[2]) begin
+          owed_restart_q <= 1'b0;
+        end
+        if (owed_select[3] && cancel_first[ChannelWidth]) begin
+          owed_cancel_q[cancel_first[ChannelWidth-1:0]] <= 1'b0;
+        end
+        if (owed_select[3] && !cancel_first[ChannelWidth]) begin
+          owed_stale_q[stale_first[ChannelWidth-1:0]] <= 1'b0;
+        end
+      end
+      if (restart_valid_i) begin
+        owed_fe_commit_q <= restart_commits_i;
+        owed_fe_command_q <= restart_commands_i;
+        owed_restart_q <= 1'b1;
+        restart_detail_q <= restart_stopped_i;
+      end
+      if (cancel_event_valid_i) begin
+        owed_cancel_q[cancel_event_channel_i] <= 1'b1;
+      end
+      if (stale_event_valid_i) begin
+        owed_stale_q[stale_event_channel_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign events_busy_o = restart_valid_i || owed_restart_q || (owed_fe_commit_q != '0) ||
+      (owed_fe_command_q != '0);
+  assign busy_o = running_q;
+
+  // Record formation
+  logic [SampleIndexWidth-1:0] block_start;
+  logic [ChannelWidth-1:0] channel;
+  logic [7:0] front_end_flags;
+  rec_item_t record;
+
+  assign block_start = {slot_i[seq_slot_q].block, BlockOffsetWidth'(0)};
+  assign channel = slot_i[seq_slot_q].channel;
+  assign front_end_flags = 8'(1 << EventFlagFrontEnd);
+
+  always_comb begin
+    record = '0;
+    if (seq_emit) begin
+      unique case (kind_e'(next_kind[KindWidth-1:0]))
+        KindTruncated: begin
+          record.ring = RingDump;
+          record.record = pack_dump(
+            channel,
+            slot_i[seq_slot_q].truncated_flags,
+            slot_i[seq_slot_q].truncated_generation,
+            block_start,
+            slot_i[seq_slot_q].acc,
+            slot_i[seq_slot_q].truncated_period_index
+          );
+        end
+        KindDump: begin
+          record.ring = RingDump;
+          record.record = pack_dump(
+            channel,
+            result_i[seq_slot_q].dump_flags,
+            slot_i[seq_slot_q].generation,
+            {
+              slot_i[seq_slot_q].block, result_i[seq_slot_q].dump_offset
+            },
+            result_i[seq_slot_q].dump_acc,
+            result_i[seq_slot_q].dump_period_index
+          );
+        end
+        KindMeas: begin
+          record.ring = RingMeas;
+          record.record = pack_meas(
+            channel,
+            {
+              5'd0,
+              result_i[seq_slot_q].meas_accumulating,
+              slot_i[seq_slot_q].lost,
+              slot_i[seq_slot_q].latch_late
+            },
+            slot_i[seq_slot_q].generation,
+            {
+              slot_i[seq_slot_q].block, slot_i[seq_slot_q].latch_offset
+            },
+            result_i[seq_slot_q].meas_phase,
+            slot_i[seq_slot_q].carrier_rate,
+            slot_i[seq_slot_q].code_rate,
+            result_i[seq_slot_q].meas_code_index,
+            result_i[seq_slot_q].meas_code_frac,
+            result_i[seq_slot_q].meas_period_index,
+            result_i[seq_slot_q].meas_int_count
+          );
+        end
+        KindCommitLate: begin
+          record.ring = RingEvent;
+          record.record = pack_event(EvCommitLate, channel, '0, slot_i[seq_slot_q].generation,
+                                     slot_i[seq_slot_q].block, '0);
+        end
+        KindCommandCancelled: begin
+          record.ring = RingEvent;
+          record.record = pack_event(
+            EvCommandCancelled,
+            channel,
+            '0,
+            slot_i[seq_slot_q].truncated_generation,
+            slot_i[seq_slot_q].block,
+            '0
+          );
+        end
+        KindCommitApplied: begin
+          record.ring = RingEvent;
+          record.record = pack_event(
+            EvCommitApplied,
+            channel,
+            '0,
+            slot_i[seq_slot_q].generation,
+            slot_i[seq_slot_q].block,
+            64'(slot_i[seq_slot_q].commit_start)
+          );
+        end
+        KindCommandStale: begin
+          record.ring = RingEvent;
+          record.record = pack_event(EvCommandStale, channel, '0, slot_i[seq_slot_q].generation,
+                                     slot_i[seq_slot_q].block, '0);
+        end
+        KindCommandApplied: begin
+          record.ring = RingEvent;
+          record.record = pack_event(
+            EvCommandApplied,
+            channel,
+            {
+              7'd0, slot_i[seq_slot_q].command_late
+            },
+            slot_i[seq_slot_q].generation,
+            slot_i[seq_slot_q].block,
+            '0
+          );
+        end
+        KindChannelError: begin
+          record.ring = RingEvent;
+          record.record = pack_event(EvChannelError, channel, '0, slot_i[seq_slot_q].generation,
+                                     slot_i[seq_slot_q].block, '0);
+        end
+        default: begin
+          record.ring   = RingEvent;
+          record.record = pack_event(EvBlockLost, '0, '0, '0, slot_i[seq_slot_q].block, '0);
+        end
+      endcase
+    end else if (owed_select[0]) begin
+      record.ring = RingEvent;
+      record.record = pack_event(
+        EvCommitCancelled,
+        fe_commit_first[ChannelWidth-1:0],
+        front_end_flags,
+        generation_i[fe_commit_first[ChannelWidth-1:0]],
+        '0,
+        '0
+      );
+    end else if (owed_select[1]) begin
+      record.ring = RingEvent;
+      record.record = pack_event(
+        EvCommandCancelled,
+        fe_command_first[ChannelWidth-1:0],
+        front_end_flags,
+        generation_i[fe_command_first[ChannelWidth-1:0]],
+        '0,
+        '0
+      );
+    end else if (owed_select[2]) begin
+      record.ring = RingEvent;
+      record.record =
+          pack_event(EvFrontEndRestart, '0, front_end_flags, '0, '0, 64'(restart_detail_q));
+    end else if (cancel_first[ChannelWidth]) begin
+      record.ring = RingEvent;
+      record.record = pack_event(
+        EvCommitCancelled,
+        cancel_first[ChannelWidth-1:0],
+        '0,
+        generation_i[cancel_first[ChannelWidth-1:0]],
+        '0,
+        '0
+      );
+    end else begin
+      record.ring = RingEvent;
+      record.record = pack_event(
+        EvCommandStale,
+        stale_first[ChannelWidth-1:0],
+        '0,
+        generation_i[stale_first[ChannelWidth-1:0]],
+        stale_event_block_i,
+        '0
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_o <= 1'b0;
+    end else begin
+      rec_valid_o <= seq_emit || owed_emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seq_emit || owed_emit) begin
+      rec_o <= record;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // A code generator store is taken before the next one arrives
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cg_store_valid_i |-> !store_held_q || store_take);
+
+  // The store belongs to the visit being finished
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   store_write |-> store_channel_q == slot_i[seq_slot_q].channel);
+
+  // At most one dump per visit besides the truncated one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start |-> !(slot_i[seq_slot_q].fresh && result_i[seq_slot_q].dump));
+
+  // A slot is finished only when the datapath is done with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   running_q |-> slot_valid_i[seq_slot_q] && done_i[seq_slot_q]);
+
+  // No records while stopped outside a visit
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_emit |-> !stop_i);
+`endif
+
+endmodule

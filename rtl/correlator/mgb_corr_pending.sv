@@ -1,0 +1,405 @@
+// Pending commits and NCO commands of the correlator
+//
+// Commits sit in a few flop entries matched by channel, and command rates in a
+// 1R1W register file with per-channel flags. The scheduler's consuming read
+// takes a snapshot of one channel's entry and flags and clears the command
+// flag; a write in the same cycle wins, and a command that is not yet due is
+// put back.
+module mgb_corr_pending
+  import mgb_pkg::*;
+#(
+    parameter mgb_cfg_t Cfg = MgbDefaultCfg,
+    parameter type commit_req_t = mgb_commit_req_t,
+    parameter type commit_rsp_t = mgb_commit_rsp_t,
+    parameter type cmd_req_t = mgb_cmd_req_t,
+    parameter type cmd_rsp_t = mgb_cmd_rsp_t,
+    parameter type loop_cmd_t = mgb_loop_cmd_t,
+    localparam int unsigned NumChannels = Cfg.NumChannels,
+    localparam int unsigned NumCommits = Cfg.NumCommits,
+    localparam int unsigned CommandWidth = CarrierRateWidth + CodeRateWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Host and loop engine
+    input  logic        commit_req_valid_i,
+    output logic        commit_req_ready_o,
+    input  commit_req_t commit_req_i,
+    output logic        commit_rsp_valid_o,
+    output commit_rsp_t commit_rsp_o,
+    input  logic        cmd_req_valid_i,
+    output logic        cmd_req_ready_o,
+    input  cmd_req_t    cmd_req_i,
+    output logic        cmd_rsp_valid_o,
+    output cmd_rsp_t    cmd_rsp_o,
+    input  logic        loop_cmd_valid_i,
+    input  loop_cmd_t   loop_cmd_i,
+
+    // Channel state kept by the scheduler
+    input logic [BlockIndexWidth-1:0]                      block_index_i,
+    input logic [    NumChannels-1:0]                      enable_i,
+    input logic [    NumChannels-1:0]                      loop_mode_i,
+    input logic [    NumChannels-1:0][GenerationWidth-1:0] generation_i,
+
+    // Consuming read and its follow-up
+    input  logic                                hold_i,
+    input  logic                                consume_i,
+    input  logic          [   ChannelWidth-1:0] channel_i,
+    input  logic                                consume_commit_i,
+    input  logic                                restore_i,
+    input  logic                                restart_i,
+    output logic                                snap_cmd_pending_o,
+    output logic                                snap_cmd_next_o,
+    output logic                                snap_cmd_loop_o,
+    output logic          [BlockIndexWidth-1:0] snap_cmd_target_o,
+    output logic          [GenerationWidth-1:0] snap_cmd_generation_o,
+    output logic          [   CommandWidth-1:0] snap_cmd_rates_o,
+    output logic                                snap_commit_hit_o,
+    output logic                                snap_commit_start_o,
+    output logic          [BlockIndexWidth-1:0] snap_commit_target_o,
+    output mgb_chan_cfg_t                       snap_commit_cfg_o,
+    output mgb_track_t                          snap_commit_track_o,
+
+    // Masks, status and events
+    output logic [ NumChannels-1:0] commit_mask_o,
+    output logic [ NumChannels-1:0] commit_due_mask_o,
+    output logic [ NumChannels-1:0] cmd_pending_o,
+    output logic [ NumChannels-1:0] cmd_host_o,
+    output logic [  NumCommits-1:0] commit_used_o,
+    output logic                    loop_clear_valid_o,
+    output logic [ChannelWidth-1:0] loop_clear_channel_o,
+    output logic                    cancel_event_valid_o,
+    output logic [ChannelWidth-1:0] cancel_event_channel_o,
+    output logic                    stale_event_valid_o,
+    output logic [ChannelWidth-1:0] stale_event_channel_o
+);
+
+  localparam int unsigned CommitIndexWidth = (NumCommits > 1) ? $clog2(NumCommits) : 1;
+
+  typedef logic [BlockIndexWidth-1:0] block_index_t;
+  typedef logic [ChannelWidth-1:0] channel_t;
+  typedef logic [GenerationWidth-1:0] generation_t;
+
+  typedef struct packed {
+    channel_t      channel;
+    logic          start;
+    block_index_t  target;
+    mgb_chan_cfg_t cfg;
+    mgb_track_t    track;
+  } commit_entry_t;
+
+  // Pending commits
+  logic [NumCommits-1:0] commit_valid_q;
+  logic [NumCommits-1:0] commit_due_q;
+  commit_entry_t [NumCommits-1:0] commit_q;
+  logic commit_fire;
+  logic [NumCommits-1:0] commit_hit;
+  logic [NumCommits-1:0] request_hit;
+  logic [CommitIndexWidth-1:0] commit_hit_index;
+  logic [CommitIndexWidth-1:0] commit_free_index;
+  logic commit_rsp_valid_q;
+  commit_rsp_t commit_rsp_q;
+  logic cancel_event_valid_q;
+  channel_t cancel_event_channel_q;
+  logic snap_commit_hit_q;
+  logic [CommitIndexWidth-1:0] snap_commit_index_q;
+  commit_entry_t snap_commit_q;
+
+  // Pending commands
+  logic [NumChannels-1:0] cmd_pending_q;
+  logic [NumChannels-1:0] cmd_next_q;
+  logic [NumChannels-1:0] cmd_loop_q;
+  block_index_t [NumChannels-1:0] cmd_target_q;
+  generation_t [NumChannels-1:0] cmd_generation_q;
+  logic loop_valid_q;
+  loop_cmd_t loop_q;
+  logic loop_current;
+  logic cmd_fire;
+  logic cmd_refused;
+  logic cmd_write;
+  channel_t cmd_write_channel;
+  logic [CommandWidth-1:0] cmd_write_data;
+  logic cmd_write_next;
+  logic cmd_write_loop;
+  block_index_t cmd_write_target;
+  generation_t cmd_write_generation;
+  logic cmd_rsp_valid_q;
+  cmd_rsp_t cmd_rsp_q;
+  logic stale_event_valid_q;
+  channel_t stale_event_channel_q;
+  logic snap_cmd_pending_q;
+  logic snap_cmd_next_q;
+  logic snap_cmd_loop_q;
+  block_index_t snap_cmd_target_q;
+  generation_t snap_cmd_generation_q;
+  logic [CommandWidth-1:0] command_rdata;
+  logic rates_capture_q;
+  logic [CommandWidth-1:0] rates_q;
+
+  // Entry lookups
+  always_comb begin
+    commit_hit = '0;
+    request_hit = '0;
+    commit_hit_index = '0;
+    commit_free_index = '0;
+    for (int e = 0; e < NumCommits; e++) begin
+      commit_hit[e]  = commit_valid_q[e] && (commit_q[e].channel == channel_i);
+      request_hit[e] = commit_valid_q[e] && (commit_q[e].channel == commit_req_i.channel);
+      if (commit_hit[e]) begin
+        commit_hit_index = CommitIndexWidth'(e);
+      end
+    end
+    for (int e = NumCommits - 1; e >= 0; e--) begin
+      if (!commit_valid_q[e]) begin
+        commit_free_index = CommitIndexWidth'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    commit_mask_o = '0;
+    commit_due_mask_o = '0;
+    for (int e = 0; e < NumCommits; e++) begin
+      if (commit_valid_q[e]) begin
+        commit_mask_o[commit_q[e].channel] = 1'b1;
+      end
+      if (commit_valid_q[e] && commit_due_q[e]) begin
+        commit_due_mask_o[commit_q[e].channel] = 1'b1;
+      end
+    end
+  end
+
+  // Commit requests
+  assign commit_req_ready_o = !hold_i;
+  assign commit_fire = commit_req_valid_i && commit_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= '0;
+      commit_due_q <= '0;
+      commit_rsp_valid_q <= 1'b0;
+      commit_rsp_q <= '0;
+      cancel_event_valid_q <= 1'b0;
+      cancel_event_channel_q <= '0;
+    end else begin
+      for (int e = 0; e < NumCommits; e++) begin
+        commit_due_q[e] <= commit_q[e].target <= block_index_i;
+      end
+      commit_rsp_valid_q   <= commit_fire;
+      cancel_event_valid_q <= 1'b0;
+      if (commit_fire) begin
+        if (commit_req_i.op == CommitAdd) begin
+          if ((|request_hit) || (&commit_valid_q) ||
+              (32'(commit_req_i.channel) >= NumChannels)) begin
+            commit_rsp_q.status <= RspRefused;
+          end else begin
+            commit_rsp_q.status <= RspOk;
+            commit_valid_q[commit_free_index] <= 1'b1;
+          end
+        end else begin
+          commit_rsp_q.status <= RspOk;
+          for (int e = 0; e < NumCommits; e++) begin
+            if (request_hit[e]) begin
+              commit_valid_q[e] <= 1'b0;
+            end
+          end
+          cancel_event_valid_q   <= |request_hit;
+          cancel_event_channel_q <= commit_req_i.channel;
+        end
+      end
+      if (consume_commit_i) begin
+        commit_valid_q[snap_commit_index_q] <= 1'b0;
+      end
+      if (restart_i) begin
+        commit_valid_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_fire && commit_req_i.op == CommitAdd) begin
+      commit_q[commit_free_index].channel <= commit_req_i.channel;
+      commit_q[commit_free_index].start <= commit_req_i.start;
+      commit_q[commit_free_index].target <= commit_req_i.target;
+      commit_q[commit_free_index].cfg <= commit_req_i.cfg;
+      commit_q[commit_free_index].track <= commit_req_i.track;
+    end
+    if (consume_i) begin
+      snap_commit_q <= commit_q[commit_hit_index];
+    end
+  end
+
+  assign commit_rsp_valid_o = commit_rsp_valid_q;
+  assign commit_rsp_o = commit_rsp_q;
+  assign commit_used_o = commit_valid_q;
+  assign cancel_event_valid_o = cancel_event_valid_q;
+  assign cancel_event_channel_o = cancel_event_channel_q;
+
+  // Loop commands are registered and own the command write port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_valid_q <= 1'b0;
+      loop_q <= '0;
+    end else begin
+      loop_valid_q <= loop_cmd_valid_i;
+      if (loop_cmd_valid_i) begin
+        loop_q <= loop_cmd_i;
+      end
+    end
+  end
+
+  assign loop_current = loop_valid_q && (loop_q.generation == generation_i[loop_q.channel]);
+  assign loop_clear_valid_o = loop_current;
+  assign loop_clear_channel_o = loop_q.channel;
+
+  assign cmd_req_ready_o = !loop_valid_q && !restart_i;
+  assign cmd_fire = cmd_req_valid_i && cmd_req_ready_o;
+  assign cmd_refused = (32'(cmd_req_i.channel) >= NumChannels) || !enable_i[cmd_req_i.channel] ||
+      loop_mode_i[cmd_req_i.channel];
+
+  always_comb begin
+    if (loop_valid_q) begin
+      cmd_write = loop_current && loop_q.has_command;
+      cmd_write_channel = loop_q.channel;
+      cmd_write_data = {loop_q.code_rate, loop_q.carrier_rate};
+      cmd_write_next = 1'b1;
+      cmd_write_loop = 1'b1;
+      cmd_write_target = '0;
+      cmd_write_generation = loop_q.generation;
+    end else begin
+      cmd_write = cmd_fire && !cmd_refused;
+      cmd_write_channel = cmd_req_i.channel;
+      cmd_write_data = {cmd_req_i.code_rate, cmd_req_i.carrier_rate};
+      cmd_write_next = cmd_req_i.next_visit;
+      cmd_write_loop = 1'b0;
+      cmd_write_target = cmd_req_i.target;
+      cmd_write_generation = generation_i[cmd_req_i.channel];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_rsp_valid_q <= 1'b0;
+      cmd_rsp_q <= '0;
+      stale_event_valid_q <= 1'b0;
+      stale_event_channel_q <= '0;
+    end else begin
+      cmd_rsp_valid_q <= cmd_fire;
+      if (cmd_fire) begin
+        cmd_rsp_q.status <= cmd_refused ? RspRefused : RspOk;
+      end
+      stale_event_valid_q   <= loop_valid_q && !loop_current && loop_q.has_command;
+      stale_event_channel_q <= loop_q.channel;
+    end
+  end
+
+  assign cmd_rsp_valid_o = cmd_rsp_valid_q;
+  assign cmd_rsp_o = cmd_rsp_q;
+  assign stale_event_valid_o = stale_event_valid_q;
+  assign stale_event_channel_o = stale_event_channel_q;
+
+  // Command rates
+  mgb_ram_1r1w #(
+      .Words(64),
+      .Width(CommandWidth)
+  ) u_command_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (consume_i),
+      .raddr_i(channel_i),
+      .rdata_o(command_rdata),
+      .we_i   (cmd_write),
+      .waddr_i(cmd_write_channel),
+      .wdata_i(cmd_write_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rates_capture_q <= 1'b0;
+    end else begin
+      rates_capture_q <= consume_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rates_capture_q) begin
+      rates_q <= command_rdata;
+    end
+  end
+
+  // Command flags; a write in the consuming cycle wins over the clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_pending_q <= '0;
+      cmd_next_q <= '0;
+      cmd_loop_q <= '0;
+      cmd_target_q <= '0;
+      cmd_generation_q <= '0;
+    end else begin
+      if (consume_i) begin
+        cmd_pending_q[channel_i] <= 1'b0;
+      end
+      if (restore_i) begin
+        cmd_pending_q[channel_i] <= 1'b1;
+      end
+      if (cmd_write) begin
+        cmd_pending_q[cmd_write_channel] <= 1'b1;
+        cmd_next_q[cmd_write_channel] <= cmd_write_next;
+        cmd_loop_q[cmd_write_channel] <= cmd_write_loop;
+        cmd_target_q[cmd_write_channel] <= cmd_write_target;
+        cmd_generation_q[cmd_write_channel] <= cmd_write_generation;
+      end
+      if (restart_i) begin
+        cmd_pending_q <= '0;
+      end
+    end
+  end
+
+  // Snapshot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_cmd_pending_q <= 1'b0;
+      snap_cmd_next_q <= 1'b0;
+      snap_cmd_loop_q <= 1'b0;
+      snap_cmd_target_q <= '0;
+      snap_cmd_generation_q <= '0;
+      snap_commit_hit_q <= 1'b0;
+      snap_commit_index_q <= '0;
+    end else if (consume_i) begin
+      snap_cmd_pending_q <= cmd_pending_q[channel_i];
+      snap_cmd_next_q <= cmd_next_q[channel_i];
+      snap_cmd_loop_q <= cmd_loop_q[channel_i];
+      snap_cmd_target_q <= cmd_target_q[channel_i];
+      snap_cmd_generation_q <= cmd_generation_q[channel_i];
+      snap_commit_hit_q <= |commit_hit;
+      snap_commit_index_q <= commit_hit_index;
+    end
+  end
+
+  assign snap_cmd_pending_o = snap_cmd_pending_q;
+  assign snap_cmd_next_o = snap_cmd_next_q;
+  assign snap_cmd_loop_o = snap_cmd_loop_q;
+  assign snap_cmd_target_o = snap_cmd_target_q;
+  assign snap_cmd_generation_o = snap_cmd_generation_q;
+  assign snap_cmd_rates_o = rates_q;
+  assign snap_commit_hit_o = snap_commit_hit_q;
+  assign snap_commit_start_o = snap_commit_q.start;
+  assign snap_commit_target_o = snap_commit_q.target;
+  assign snap_commit_cfg_o = snap_commit_q.cfg;
+  assign snap_commit_track_o = snap_commit_q.track;
+  assign cmd_pending_o = cmd_pending_q;
+  assign cmd_host_o = cmd_pending_q & ~cmd_loop_q;
+
+`ifndef SYNTHESIS
+  // One entry per channel
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(commit_hit));
+
+  // Entries change only outside the consuming window
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i |-> hold_i);
+
+  // The consumed entry belongs to the channel that was read
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   consume_commit_i |-> snap_commit_hit_q && snap_commit_q.channel == channel_i);
+`endif
+
+endmodule
