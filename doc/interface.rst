@@ -471,9 +471,11 @@ Code  Event                  Block and detail
 6     command cancelled      block of the visit, or 0 on a front-end restart
 7     block lost             the lost block
 8     channel error          block of the second boundary
-9     front-end restart      0; detail: channels stopped (bit per channel)
-10    epoch schedule off     0; cancelled by a front-end restart
+9     front-end restart      0; detail: channels stopped (bit per channel);
+                             beat 4 bit 0: the epoch schedule was switched off
 ====  =====================  ==================================================
+
+Code 10 is reserved.
 
 Ordering and shared resources
 -----------------------------
@@ -482,14 +484,25 @@ Ordering and shared resources
   advances only after the B response of each record, in order. Records of
   different rings are not ordered against each other.
 * Within a visit the correlator emits at most a truncated dump, one dump,
-  one measurement and its events, in that order.
+  one measurement and then its events, in that order. The events of a
+  visit come in the order commit refused late, command cancelled, commit
+  applied, command stale, command applied, channel error. After the last
+  visit of a lost block comes its block-lost event (channel 0, generation
+  0). A front-end restart gives its commit cancels in ascending channel
+  order, then its command cancels, then the restart event, all with the
+  front-end flag. Cancels written by software (COMMIT_CANCEL) and stale
+  loop commands are reported between visits, and wait while STOP is set.
 * A commit and a visit of the same channel: a commit accepted before the
   correlator reads that channel's pending entry for block ``b`` applies at
   ``b`` if its target is ``b``. If the target is already behind, the commit
   is refused late. Software should commit at least two blocks ahead.
 * A host NCO command and a visit of the same channel: the command applies
   at its target block if it was accepted before the visit of that block
-  started; otherwise it applies late at the next visit, reported.
+  started; otherwise it applies late at the next visit, reported. A visit
+  starts when the correlator reads the channel's pending entries, which
+  can be up to one visit (about 64 core cycles) before the visit streams.
+  A commit for a disabled channel counts if it was accepted before the
+  scheduler passed that channel in the block.
 * A code-memory write under a running channel takes effect at a word
   boundary that software cannot predict, so a running memory code must
   not be rewritten. The order between such a write and tracking reads is

@@ -279,8 +279,9 @@ else of that visit:
 
 1. If the channel was enabled and accumulating, its open integration is
    dumped flagged truncated, with the sample index of sample 0 of the
-   target block and the current ``period_index``. This dump does not count
-   toward the one-boundary rule.
+   target block, the current ``period_index``, the old generation and the
+   old invalid and saturated flags. This dump does not count toward the
+   one-boundary rule.
 2. The configuration word is written to the channel's configuration, so
    every chip of the target block and after comes from the new code, and
    every chip before it came from the old one.
@@ -291,8 +292,11 @@ else of that visit:
 4. A start commit enables the channel and a stop commit disables it.
 5. An event record reports the commit as applied.
 
-A commit whose target block is already behind the channel's next visit is
-refused and reported late, because its code state belongs to that block.
+A channel is visited for a block when it is enabled or has a commit whose
+target is at or below the block. A commit whose target block is already
+behind the channel's next visit is refused and reported late, because its
+code state belongs to that block. A command discarded by a commit is
+reported cancelled with the channel's old generation.
 Up to eight commits can be pending, at most one per channel. They are
 matched by channel, so the order in which software commits does not
 matter.
@@ -305,7 +309,7 @@ Front-end reset
 
 A front-end reset alone restarts the sample index at zero. The core marks
 the block that was being filled as lost, and then handles a restart marker
-in block order: every channel is stopped with its error flag set, every
+in block order: every enabled channel is stopped with its error flag set, every
 pending commit and host NCO command is cancelled and reported, the
 measurement-epoch schedule is switched off and reported, an event record
 reports the restart, and the error interrupt is raised. Blocks are then

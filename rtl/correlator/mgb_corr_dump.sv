@@ -38,6 +38,7 @@ module mgb_corr_dump
     input  logic [    NumChannels-1:0]                      restart_stopped_i,
     input  logic [    NumChannels-1:0]                      restart_commits_i,
     input  logic [    NumChannels-1:0]                      restart_commands_i,
+    input  logic                                            restart_epoch_i,
     output logic                                            events_busy_o,
     output logic                                            busy_o,
 
@@ -256,6 +257,7 @@ module mgb_corr_dump
   logic [NumChannels-1:0] owed_fe_command_q;
   logic owed_restart_q;
   logic [NumChannels-1:0] restart_detail_q;
+  logic restart_epoch_q;
   logic [NumChannels-1:0] owed_cancel_q;
   logic [NumChannels-1:0] owed_stale_q;
   logic [ChannelWidth:0] fe_commit_first;
@@ -291,6 +293,7 @@ module mgb_corr_dump
       owed_fe_command_q <= '0;
       owed_restart_q <= 1'b0;
       restart_detail_q <= '0;
+      restart_epoch_q <= 1'b0;
       owed_cancel_q <= '0;
       owed_stale_q <= '0;
     end else begin
@@ -316,6 +319,7 @@ module mgb_corr_dump
         owed_fe_command_q <= restart_commands_i;
         owed_restart_q <= 1'b1;
         restart_detail_q <= restart_stopped_i;
+        restart_epoch_q <= restart_epoch_i;
       end
       if (cancel_event_valid_i) begin
         owed_cancel_q[cancel_event_channel_i] <= 1'b1;
@@ -470,6 +474,7 @@ module mgb_corr_dump
       record.ring = RingEvent;
       record.record =
           pack_event(EvFrontEndRestart, '0, front_end_flags, '0, '0, 64'(restart_detail_q));
+      record.record.beat4 = {63'd0, restart_epoch_q};
     end else if (cancel_first[ChannelWidth]) begin
       record.ring = RingEvent;
       record.record = pack_event(

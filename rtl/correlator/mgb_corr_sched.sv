@@ -83,6 +83,7 @@ module mgb_corr_sched
     output logic [    NumChannels-1:0] restart_stopped_o,
     output logic [    NumChannels-1:0] restart_commits_o,
     output logic [    NumChannels-1:0] restart_commands_o,
+    output logic                       restart_epoch_o,
     input  logic                       events_busy_i,
     input  logic                       visit_end_busy_i
 );
@@ -691,6 +692,26 @@ module mgb_corr_sched
   end
 
   // Front-end restart
+  // On a restart marker the epoch bit says the timebase switched the
+  // measurement schedule off, which the restart event reports.
+  logic restart_epoch_seen_q;
+  logic restart_epoch_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_epoch_seen_q <= 1'b0;
+      restart_epoch_q <= 1'b0;
+    end else begin
+      if (block_fire && block_i.blk.kind == BlockRestart) begin
+        restart_epoch_seen_q <= block_i.epoch;
+      end
+      if (state_q == StRestartApply) begin
+        restart_epoch_q <= restart_epoch_seen_q;
+      end
+    end
+  end
+
+  assign restart_epoch_o = restart_epoch_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_valid_q <= 1'b0;

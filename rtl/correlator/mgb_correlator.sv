@@ -108,6 +108,7 @@ module mgb_correlator
   logic [NumChannels-1:0] restart_stopped;
   logic [NumChannels-1:0] restart_commits;
   logic [NumChannels-1:0] restart_commands;
+  logic restart_epoch;
   logic events_busy;
   logic visit_end_busy;
   logic sched_idle;
@@ -170,6 +171,7 @@ module mgb_correlator
       .restart_stopped_o     (restart_stopped),
       .restart_commits_o     (restart_commits),
       .restart_commands_o    (restart_commands),
+      .restart_epoch_o       (restart_epoch),
       .events_busy_i         (events_busy),
       .visit_end_busy_i      (visit_end_busy)
   );
@@ -224,6 +226,7 @@ module mgb_correlator
       .restart_stopped_i     (restart_stopped),
       .restart_commits_i     (restart_commits),
       .restart_commands_i    (restart_commands),
+      .restart_epoch_i       (restart_epoch),
       .events_busy_o         (events_busy),
       .busy_o                (visit_end_busy),
       .rec_valid_o           (rec_valid_o),

@@ -355,7 +355,7 @@ module mgb_timebase #(
       tag_valid_q <= block_valid_i;
       if (block_valid_i) begin
         tag_q.blk          <= block_i;
-        tag_q.epoch        <= epoch_tag;
+        tag_q.epoch        <= epoch_tag || epoch_cancel;
         tag_q.epoch_late   <= epoch_tag && epoch_late;
         tag_q.epoch_offset <= epoch_late ? '0 : epoch_current_q[BlockOffsetWidth-1:0];
       end
@@ -373,10 +373,10 @@ module mgb_timebase #(
       tag_o
   ));
 
-  // Restart markers pass untagged
+  // A restart marker's epoch bit reports a cancelled schedule, never an offset
   tag_restart_untagged_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      tag_valid_o && tag_o.blk.kind == BlockRestart |-> !tag_o.epoch);
+      tag_valid_o && tag_o.blk.kind == BlockRestart |-> !tag_o.epoch_late && tag_o.epoch_offset == '0);
 
   // Late tags carry offset zero
   tag_late_offset_a :
