@@ -1,0 +1,99 @@
+# Melbourne-GNSS engine build
+#
+# lint    Verilator -Wall and slang on every rtl/*.f that has a "// top:" line.
+#         That line names the top modules to check, one run per top.
+# elab    Yosys elaboration of ELAB_LIST with top ELAB_TOP through read_slang,
+#         with the ASAP7 fakeram macros read as black boxes from FLOW_HOME.
+# test    Builds and runs every bench in BENCHES through the build and run
+#         targets of dv/<bench>/Makefile. build-<bench> and run-<bench> do
+#         one of them.
+# mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
+# formal  Runs every task of every formal/*.sby.
+
+BUILD_DIR ?= build
+NPROC := $(shell nproc)
+SEED ?= 1
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+SBY ?= sby
+
+LINT_LISTS := $(shell grep -l '^// top:' rtl/*.f)
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+ELAB_LIST ?= rtl/mgb.f
+ELAB_TOP ?= mgb_top
+
+BENCHES := tb_crossing tb_regs tb_plant tb_corr tb_top
+
+FORMAL := $(wildcard formal/*.sby)
+
+.PHONY: all lint elab test formal mutants clean
+
+all: lint test elab
+
+lint:
+	@failed=0; \
+	for list in $(LINT_LISTS); do \
+	  for top in $$(sed -n 's#^// top:##p' $$list); do \
+	    echo "lint $$list $$top"; \
+	    $(VERILATOR) --quiet --lint-only -Wall $(LINT_WAIVERS) -f $$list --top-module $$top || failed=1; \
+	    $(SLANG) -q -Werror -f $$list --top $$top || failed=1; \
+	  done; \
+	done; \
+	test $$failed -eq 0
+
+elab:
+	@test -n "$(FLOW_HOME)" || { echo "elab: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/elab
+	ELAB_LIST=$(ELAB_LIST) ELAB_TOP=$(ELAB_TOP) TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/elab.log -c syn/elab.tcl
+
+# Each bench folder has a Makefile with build and run targets. A run passes
+# when it exits with 0 and prints PASS or a count with no failure.
+test:
+	@mkdir -p $(BUILD_DIR)/tests; \
+	passed=0; failed=0; \
+	for bench in $(BENCHES); do \
+	  dir=$(abspath $(BUILD_DIR))/tests/$$bench; mkdir -p $$dir; \
+	  if ! $(MAKE) --no-print-directory -C dv/$$bench BUILD_DIR=$$dir build > $$dir/build.log 2>&1; then \
+	    echo "FAIL $$bench (build, see $$dir/build.log)"; tail -n 20 $$dir/build.log; \
+	    failed=$$((failed + 1)); \
+	  elif $(MAKE) --no-print-directory -C dv/$$bench BUILD_DIR=$$dir SEED=$(SEED) run > $$dir/run.log 2>&1 && \
+	      grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$$' $$dir/run.log; then \
+	    echo "PASS $$bench: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1)"; \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL $$bench (see $$dir/run.log)"; tail -n 30 $$dir/run.log; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+build-%:
+	@mkdir -p $(BUILD_DIR)/tests/$*
+	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* build
+
+run-%:
+	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) run
+
+mutants:
+	dv/mutants/run.sh $(MUTANT_UNITS)
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal; \
+	failed=0; \
+	for sby in $(FORMAL); do \
+	  name=$$(basename $$sby .sby); \
+	  if (cd formal && $(SBY) -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby \
+	      > $(abspath $(BUILD_DIR))/formal/$$name.log 2>&1); then \
+	    echo "PASS $$name"; \
+	  else \
+	    echo "FAIL $$name (see $(BUILD_DIR)/formal/$$name.log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	test $$failed -eq 0
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,9 @@
+// Crossing testbench
++define+MGB_SYNC_LATE_CAPTURE
+dv/tb_crossing/waivers.vlt
+rtl/prim/mgb_sync.sv
+rtl/prim/mgb_reset_sync.sv
+rtl/prim/mgb_cdc_restart.sv
+rtl/prim/mgb_cdc_fifo.sv
+rtl/prim/mgb_cdc_handshake.sv
+dv/tb_crossing/tb_crossing.sv
