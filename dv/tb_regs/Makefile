@@ -1,0 +1,44 @@
+# Register header check: mgb_regs.h against mgb_pkg and mgb_host
+
+ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD_DIR ?= $(ROOT)/build/tb_regs
+VERILATOR ?= verilator
+HEADER_DIR ?= $(ROOT)/sw/include
+HEADER    := $(HEADER_DIR)/mgb_regs.h
+TABLE     := $(BUILD_DIR)/mgb_regs_table.inc
+
+SOURCES := \
+  $(ROOT)/rtl/mgb_pkg.sv \
+  $(ROOT)/rtl/host/mgb_host_pkg.sv \
+  $(ROOT)/rtl/host/mgb_host_counter.sv \
+  $(ROOT)/rtl/host/mgb_host_status.sv \
+  $(ROOT)/rtl/host/mgb_host_signals.sv \
+  $(ROOT)/rtl/host/mgb_host_code_mem.sv \
+  $(ROOT)/rtl/host/mgb_host_axil.sv \
+  $(ROOT)/rtl/host/mgb_host.sv \
+  $(ROOT)/dv/tb/mgb_axil_if.sv \
+  $(ROOT)/dv/tb/mgb_axil_bfm.sv \
+  $(ROOT)/dv/tb_regs/tb_regs.sv \
+  $(ROOT)/dv/tb_regs/tb_regs.c
+
+.PHONY: test build run clean
+
+test: build run
+
+run:
+	$(BUILD_DIR)/tb_regs
+
+build: $(BUILD_DIR)/tb_regs
+
+# Every object-like MGB_ macro of the header goes into the table
+$(TABLE): $(HEADER)
+	mkdir -p $(BUILD_DIR)
+	sed -n 's/^#define \(MGB_[A-Z0-9_]*\)[ \t].*/MGB_ENTRY(\1)/p' $< > $@
+
+$(BUILD_DIR)/tb_regs: $(SOURCES) $(HEADER) $(TABLE)
+	$(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal --top-module tb_regs \
+	  -CFLAGS "-O1 -I$(HEADER_DIR) -I$(BUILD_DIR)" \
+	  --Mdir $(BUILD_DIR)/obj -o $(BUILD_DIR)/tb_regs $(SOURCES)
+
+clean:
+	rm -rf $(BUILD_DIR)
