@@ -449,7 +449,9 @@ Beat   Contents
 7      zero
 =====  =======================================================================
 
-Event record (flags bit 0: late; bit 1: caused by a front-end restart):
+Event record (flags bit 0: late, used by code 4 only; bit 1: caused by a
+front-end restart). Every event carries the channel's generation at the
+moment of the event. Where the table gives no detail, beat 3 is zero.
 
 =====  =======================================================================
 Beat   Contents

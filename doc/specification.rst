@@ -151,8 +151,9 @@ closing integration and lanes ``e`` and above into the opening one.
 
 Accumulators are 28-bit signed, one per tap and component. Each group's
 partial sum is added to the accumulator and the result is clamped to
--2^27 .. 2^27-1. A clamp sets the integration's saturated flag, which is
-reported in its dump. A group's partial sum never saturates on its own
+-2^27 .. 2^27-1. When the unclamped sum lies outside that range, the
+integration's saturated flag is set and reported in its dump. A sum that
+lands exactly on a limit does not set it. A group's partial sum never saturates on its own
 (eight lanes of at most 90).
 
 Integration and dumps
@@ -214,7 +215,9 @@ makes a measurement record during the block's visit: the sample index
 ``512b + offset``, the carrier phase ``PHI(offset)``, the carrier and code
 rates in force in the block, the code phase ``P(offset)``, and the
 channel's ``period_index`` and ``int_count`` as they stand at that sample
-(after any code epoch at that sample). All channels latch at one sample
+(after any code epoch at that sample). The accumulating flag is likewise
+the state after that sample's epoch, so a latch on the first boundary
+after a commit reports accumulating. All channels latch at one sample
 index by construction. Lost blocks are tagged too, and the record then
 carries the lost flag.
 
@@ -238,7 +241,9 @@ NCOs and its code generator advance through the 512 samples exactly as in
 a ready block, code epochs and integration boundaries included, but
 nothing is accumulated. The integration that is open during the block and
 the one opened by a boundary inside it are flagged invalid. Their dumps
-carry whatever was accumulated outside the lost block.
+carry whatever was accumulated outside the lost block. An integration that
+closes at sample 0 of a lost block holds no sample of it and is not
+flagged.
 
 NCO commands
 ------------
@@ -293,7 +298,9 @@ else of that visit:
 5. An event record reports the commit as applied.
 
 A channel is visited for a block when it is enabled or has a commit whose
-target is at or below the block. A commit whose target block is already
+target is at or below the block. The channels of a block are visited in
+ascending channel order, which is the order of their records in each
+ring. A commit whose target block is already
 behind the channel's next visit is refused and reported late, because its
 code state belongs to that block. A command discarded by a commit is
 reported cancelled with the channel's old generation.
@@ -309,8 +316,32 @@ Front-end reset
 
 A front-end reset alone restarts the sample index at zero. The core marks
 the block that was being filled as lost, and then handles a restart marker
-in block order: every enabled channel is stopped with its error flag set, every
+in block order: every enabled channel is stopped with its error flag set
+(without a truncated dump), every
 pending commit and host NCO command is cancelled and reported, the
 measurement-epoch schedule is switched off and reported, an event record
 reports the restart, and the error interrupt is raised. Blocks are then
 accepted from index zero.
+
+Rules for the units still to come
+---------------------------------
+
+The loop engine and the acquisition engine are not part of this release.
+Two rules for them are settled here because they constrain the units
+that exist.
+
+**Change to hardware loops.** A channel can change from software to
+hardware loops without a commit. Its loop state then still holds the rates
+of its last commit, while host NCO commands may have moved the carrier far
+from them. So at the channel's next visit after the change, the correlator
+sends the loop engine a loop-init item with the channel's current carrier
+and code rates, ahead of any dump of that visit, and the loop engine starts
+its filters from those rates. The change advances the generation like a
+commit.
+
+**Gap during a snapshot capture.** The capture stage checks that the word
+index of the ingest word stream advances by one from word to word. On a
+gap it aborts the capture, marks the snapshot invalid, reports the error
+through the event ring and the acquisition status, and refuses any search
+of that snapshot until a new capture completes. A snapshot never joins the
+samples on the two sides of a gap.

@@ -67,6 +67,7 @@ module mgb_corr_datapath
     logic        dump;
     logic        closing;
     logic        lost;
+    logic        clean_head;
   } control_t;
 
   typedef struct packed {
@@ -381,6 +382,7 @@ module mgb_corr_datapath
       s2_control_q.closing <= s1_work && accumulating_now && !error_now && !second_boundary &&
           !slot_i[s1_slot_q].lost;
       s2_control_q.lost <= slot_i[s1_slot_q].lost || !s1_work || error_now || second_boundary;
+      s2_control_q.clean_head <= s1_first_q && first_boundary && (s1_epoch_lane_q == '0);
     end
   end
 
@@ -569,7 +571,9 @@ module mgb_corr_datapath
 
   assign s6_work = s6_valid_q && slot_i[s6_control_q.slot].stream;
   assign saturated_now = s6_control_q.first ? slot_i[s6_control_q.slot].int_saturated : saturated_q;
-  assign invalid_now = s6_control_q.first ? (slot_i[s6_control_q.slot].int_invalid || slot_i[s6_control_q.slot].lost) : invalid_q;
+  // An integration that closes on sample 0 of a lost block holds none of it
+  assign invalid_now = s6_control_q.first ? (slot_i[s6_control_q.slot].int_invalid ||
+      (slot_i[s6_control_q.slot].lost && !s6_control_q.clean_head)) : invalid_q;
 
   always_comb begin
     for (int tap = 0; tap < NumTaps; tap++) begin

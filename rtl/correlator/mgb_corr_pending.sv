@@ -93,6 +93,8 @@ module mgb_corr_pending
   logic [NumCommits-1:0] commit_due_q;
   commit_entry_t [NumCommits-1:0] commit_q;
   logic commit_fire;
+  logic commit_refuse;
+  logic commit_accept;
   logic [NumCommits-1:0] commit_hit;
   logic [NumCommits-1:0] request_hit;
   logic [CommitIndexWidth-1:0] commit_hit_index;
@@ -172,6 +174,9 @@ module mgb_corr_pending
   // Commit requests
   assign commit_req_ready_o = !hold_i;
   assign commit_fire = commit_req_valid_i && commit_req_ready_o;
+  assign commit_refuse = (|request_hit) || (&commit_valid_q) ||
+      (32'(commit_req_i.channel) >= NumChannels);
+  assign commit_accept = commit_fire && (commit_req_i.op == CommitAdd) && !commit_refuse;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,8 +194,7 @@ module mgb_corr_pending
       cancel_event_valid_q <= 1'b0;
       if (commit_fire) begin
         if (commit_req_i.op == CommitAdd) begin
-          if ((|request_hit) || (&commit_valid_q) ||
-              (32'(commit_req_i.channel) >= NumChannels)) begin
+          if (commit_refuse) begin
             commit_rsp_q.status <= RspRefused;
           end else begin
             commit_rsp_q.status <= RspOk;
@@ -217,7 +221,8 @@ module mgb_corr_pending
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_fire && commit_req_i.op == CommitAdd) begin
+    // A refused add must leave every entry alone
+    if (commit_accept) begin
       commit_q[commit_free_index].channel <= commit_req_i.channel;
       commit_q[commit_free_index].start <= commit_req_i.start;
       commit_q[commit_free_index].target <= commit_req_i.target;
