@@ -9,6 +9,8 @@
 #         one of them.
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby.
+# synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
+#         SYN_DIR, then slow-corner timing of the netlist and a summary.
 
 BUILD_DIR ?= build
 NPROC := $(shell nproc)
@@ -25,11 +27,15 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 ELAB_LIST ?= rtl/mgb.f
 ELAB_TOP ?= mgb_top
 
-BENCHES := tb_crossing tb_regs tb_plant tb_corr tb_top
+BENCHES := tb_crossing tb_regs tb_plant model tb_corr tb_top
 
 FORMAL := $(wildcard formal/*.sby)
 
-.PHONY: all lint elab test formal mutants clean
+SYN_DIR ?= $(BUILD_DIR)/syn
+SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
+
+.PHONY: all lint elab test formal mutants synth clean
 
 all: lint test elab
 
@@ -94,6 +100,12 @@ formal:
 	  fi; \
 	done; \
 	test $$failed -eq 0
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=synth_timing
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -265,7 +265,8 @@ rates changed. A newer command for the same channel replaces a pending one.
 A commit discards a pending command of its channel (reported as
 cancelled). Each command carries the generation of its channel when it was
 accepted, and a command whose generation no longer matches the channel's
-is dropped and reported as stale.
+is dropped at the first visit of its channel after it was accepted,
+whatever its target, and reported as stale with that visit's block.
 
 Commits
 -------

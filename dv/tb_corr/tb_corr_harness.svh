@@ -1,0 +1,154 @@
+// State of the correlator testbench
+
+  import "DPI-C" function void tb_exit(int code);
+  import "DPI-C" function int tb_error_count();
+
+  mgb_model model = new();
+
+  // ---------------------------------------------------------------- random numbers
+
+  int unsigned rng_state = 32'h1234_5678;
+  int unsigned ring_rng_state = 32'h8765_4321;
+
+  // ---------------------------------------------------------------- errors
+
+  int test_errors = 0;
+  int total_passed = 0;
+  int total_failed = 0;
+  string test_name = "";
+  bit long_run = 1'b0;
+  bit verbose = 1'b0;
+
+  // ---------------------------------------------------------------- ring model
+
+  logic [WordWidth-1:0] ring_mem[256];
+  bit slot_busy[4];
+  int lost_slot_given[4];
+  int unsigned ring_busy_permille = 12;
+  bit ring_writing = 1'b0;
+  longint unsigned release_cycles[$];
+
+  // ---------------------------------------------------------------- handshake counters
+
+  int block_fire = 0;
+  int commit_fire = 0;
+  int commit_rsp_count = 0;
+  mgb_commit_rsp_t last_commit_rsp;
+  int cmd_fire = 0;
+  int cmd_rsp_count = 0;
+  mgb_cmd_rsp_t last_cmd_rsp;
+  int cm_fire = 0;
+  int cm_rsp_count = 0;
+  logic [31:0] last_cm_rdata;
+
+  // ---------------------------------------------------------------- record checker
+
+  int records_seen = 0;
+  int optional_lost_events = 0;
+  int optional_epoch_events = 0;
+  int rank_of_visit[string];
+  longint unsigned lost_blocks_given[longint unsigned];
+  int restart_markers_given = 0;
+
+  int error_irq_cycles = 0;
+
+  // latest measurement seen per channel, which proves that a visit has started
+  longint unsigned last_meas_index[Channels];
+
+  // ---------------------------------------------------------------- block driver
+
+  longint unsigned next_block = 0;
+  int last_kind = -1;
+  longint unsigned last_block = 0;
+
+  // sample word source per test
+  typedef enum int {
+    DataRandom,
+    DataConstant
+  } data_mode_e;
+  data_mode_e data_mode = DataRandom;
+  logic [7:0] constant_sample = 8'h00;
+
+  // last commit target per channel, for requests that meet commits in flight
+  longint unsigned changed_at[Channels];
+
+  // shadow of the code memory for read-back checks
+  logic [31:0] code_shadow[4096];
+
+  // ---------------------------------------------------------------- configuration helpers
+
+  typedef int tap_set_t[NumTaps];
+
+  // G2 initial state of a GPS C/A PRN from its G2 delay: the all-ones state stepped 1023 - delay times
+  int ca_delay[32] = '{
+      5,
+      6,
+      7,
+      8,
+      17,
+      18,
+      139,
+      140,
+      141,
+      251,
+      252,
+      254,
+      255,
+      256,
+      257,
+      258,
+      469,
+      470,
+      471,
+      472,
+      473,
+      474,
+      509,
+      512,
+      513,
+      514,
+      515,
+      516,
+      859,
+      860,
+      861,
+      862
+  };
+  mgb_model scratch = new();
+
+  // ---------------------------------------------------------------- test frame
+
+  longint unsigned watchdog_limit = 0;
+  longint unsigned test_start = 0;
+  bit watchdog_fired = 1'b0;
+
+  localparam logic [31:0] HalfChip = 32'h8000_0000;
+
+  // test list
+  localparam int NumDirected = 21;
+  localparam int RandomTest = 99;
+  string test_names[NumDirected] = '{
+      "one_channel",
+      "two_channels",
+      "channels_64",
+      "lfsr_lengths",
+      "memory_codes",
+      "boc",
+      "fast_chip",
+      "epoch_lanes",
+      "commit_epoch",
+      "commit_order",
+      "reprogram",
+      "rate_epoch",
+      "lost_blocks",
+      "saturation",
+      "second_boundary",
+      "restart",
+      "continuity",
+      "epoch_late",
+      "stop",
+      "commit_late",
+      "core_reset"
+  };
+  string only_test = "";
+  int unsigned random_seeds = 3;

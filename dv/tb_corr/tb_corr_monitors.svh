@@ -1,0 +1,69 @@
+// Monitors of the correlator testbench
+
+  // ring writes win the port, so ready drops during writes and at random
+  always @(negedge clk) begin
+    ring_req_ready <= !ring_writing && ((env.ring_rnd() % 1000) >= ring_busy_permille);
+  end
+
+  always @(posedge clk) begin
+    ring_rsp_valid <= 1'b0;
+    if (rst_n && ring_req_valid && ring_req_ready) begin
+      ring_rsp_valid <= 1'b1;
+      ring_rsp <= mgb_ring_rsp_t'(ring_mem[ring_req.addr]);
+      if (!slot_busy[ring_req.addr[7:6]]) begin
+        env.fail($sformatf("ring read of slot %0d, which holds no ready block", ring_req.addr[7:6]
+                 ));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && release_valid) begin
+      if (slot_busy[release_slot]) begin
+        slot_busy[release_slot] = 1'b0;
+        release_cycles.push_back(cycle);
+      end else if (lost_slot_given[release_slot] > 0) begin
+        lost_slot_given[release_slot]--;
+      end else begin
+        env.fail($sformatf("release of slot %0d, which holds no block", release_slot));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (block_valid && block_ready) block_fire++;
+      if (commit_req_valid && commit_req_ready) commit_fire++;
+      if (commit_rsp_valid) begin
+        commit_rsp_count++;
+        last_commit_rsp = commit_rsp;
+      end
+      if (cmd_req_valid && cmd_req_ready) cmd_fire++;
+      if (cmd_rsp_valid) begin
+        cmd_rsp_count++;
+        last_cmd_rsp = cmd_rsp;
+      end
+      if (cm_host_req_valid && cm_host_req_ready) cm_fire++;
+      if (cm_host_rsp_valid) begin
+        cm_rsp_count++;
+        last_cm_rdata = cm_host_rsp.rdata;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rec_valid) env.check_record(rec);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && chan_error_irq) error_irq_cycles++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cm_host_req_valid && cm_host_req_ready && cm_host_req.we) begin
+      for (int b = 0; b < 4; b++) begin
+        if (cm_host_req.wstrb[b])
+          code_shadow[cm_host_req.addr][8*b+:8] <= cm_host_req.wdata[8*b+:8];
+      end
+    end
+  end

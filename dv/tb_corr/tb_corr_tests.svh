@@ -1,0 +1,1144 @@
+// Tests of the correlator testbench
+
+    function int unsigned signal_length(int entry);
+      return int'(signals[entry].code_length);
+    endfunction
+
+    // a random start commit for a channel on a signal entry
+    function mgb_commit_req_t random_commit(int channel, longint unsigned target, int entry,
+                                            int max_periods = 4);
+      mgb_chan_cfg_t cfg;
+      int periods;
+      int unsigned length;
+      logic [31:0] init1, init2;
+      logic [31:0] rate;
+      length  = signal_length(entry);
+      periods = int'(rnd_range(1, max_periods));
+      if (!signals[entry].mem_code && signals[entry].lfsr1_taps == 32'h204 &&
+          signals[entry].code_length == 1023) begin
+        init1 = 32'h3ff;
+        init2 = ca_g2_init(int'(rnd_range(1, 32)));
+      end else begin
+        init1 = rnd();
+        init2 = rnd();
+      end
+      cfg  = make_cfg(entry, periods, random_taps(), init1, init2, int'(rnd_range(0, 511)));
+      rate = random_rate(length, periods);
+      // chip 0 at sample 0 of the commit block is left to the directed tests
+      return make_commit(
+          channel,
+          target,
+          cfg,
+          CodeIndexWidth'(rnd_range(
+              1, length - 1
+          )),
+          rnd(),
+          rate,
+          rnd(),
+          rnd64(),
+          int'(rnd_range(
+              1, periods
+          )),
+          int'(rnd_range(
+              0, 65535))
+      );
+    endfunction
+
+    task load_code_memory();
+      logic [31:0] data;
+      int word;
+      for (int w = 0; w < 4096; w++) code_write(w, rnd());
+      // byte strobes on a few words
+      for (int k = 0; k < 8; k++) begin
+        word = int'(rnd_range(0, 4095));
+        data = rnd();
+        code_write(word, data, 4'(rnd_range(1, 14)));
+      end
+      for (int k = 0; k < 6; k++) begin
+        word = int'(rnd_range(0, 4095));
+        code_read(word, data);
+        if (data != model_code_word(word)) begin
+          fail($sformatf(
+               "code memory word %0d reads %08x, written %08x", word, data, model_code_word(word)));
+        end
+      end
+    endtask
+
+    // one channel, back to back, reprogrammed and stopped
+    task test_one_channel();
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 700, 1300);
+      commit(make_commit(
+             3,
+             2,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(1)
+             ),
+             17,
+             32'h1234_5678,
+             32'h7fff_0000,
+             32'h0123_4567,
+             64'h0,
+             1,
+             0
+             ));
+      run_blocks(14);
+      commit(make_commit(
+             3,
+             17,
+             make_cfg(
+                 0, 2, random_taps(), 32'h3ff, ca_g2_init(2)
+             ),
+             1000,
+             32'h8765_4321,
+             32'h6000_0000,
+             -32'sd98765,
+             rnd64(),
+             2,
+             40
+             ));
+      run_blocks(10);
+      commit(stop_commit(3, 26));
+      run_blocks(4);
+    endtask
+
+    // two channels on back-to-back blocks with host commands and a memory-code commit
+    task test_two_channels();
+      set_signal(0, ca_signal());
+      set_signal(1, memory_signal(2046));
+      // bases 0 and 1 read bits 0 to 2301
+      for (int w = 0; w < 80; w++) code_write(w, rnd());
+      model.epoch_schedule(1'b1, 1024 + 33, 512);
+      commit(make_commit(
+             5,
+             2,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(3)
+             ),
+             5,
+             0,
+             32'h9000_0000,
+             32'h0010_0000,
+             0,
+             1,
+             0
+             ));
+      commit(make_commit(
+             6,
+             2,
+             make_cfg(
+                 1, 1, random_taps(), 0, 0, 0
+             ),
+             100,
+             32'h4000_0000,
+             32'hc000_0000,
+             -32'sd5000,
+             rnd64(),
+             1,
+             0
+             ));
+      run_blocks(3);
+      // commands are accepted only for enabled channels
+      settle();
+      for (int k = 0; k < 12; k++) begin
+        command(5, rnd(), random_rate(1023, 1), next_block + 1);
+        if (k % 2 == 0) command(6, rnd(), random_rate(2046, 1), next_block);
+        run_blocks(2);
+        if (k == 5) begin
+          commit(make_commit(
+                 6,
+                 next_block + 1,
+                 make_cfg(
+                     1, 1, random_taps(), 0, 0, 1
+                 ),
+                 7,
+                 0,
+                 32'hb000_0000,
+                 32'h0,
+                 0,
+                 1,
+                 3
+                 ));
+        end
+      end
+      run_blocks(3);
+    endtask
+
+    // 64 channels, every one dumping in the same blocks; cycles per block against the budget
+    task test_64_channels();
+      longint unsigned intervals[$];
+      longint unsigned worst;
+      longint unsigned sum;
+      logic [23:0] index;
+      logic [31:0] frac;
+      int entry;
+      set_signal(0, ca_signal());
+      set_signal(1, memory_signal(1023));
+      set_signal(2, memory_signal(1023, 2, 1'b0));
+      for (int w = 0; w < 4096; w++) code_write(w, rnd());
+      model.epoch_schedule(1'b1, 5, 512);
+      watchdog_limit = 1_500_000;
+      run_blocks(2);
+      // eight commits per block, all epochs landing at sample 100 of block 12
+      for (int batch = 0; batch < 8; batch++) begin
+        for (int k = 0; k < 8; k++) begin
+          entry = k % 3;
+          phase_for_epoch(1023, HalfChip, 512 * (12 - next_block) + 100, index, frac);
+          commit(make_commit(
+                 batch * 8 + k,
+                 next_block,
+                 make_cfg(
+                     entry,
+                     1,
+                     random_taps(),
+                     32'h3ff,
+                     ca_g2_init(
+                         batch * 4 % 32 + 1 + k % 4
+                     ),
+                     rnd_range(
+                         0, 511)
+                 ),
+                 index,
+                 frac,
+                 HalfChip,
+                 rnd(),
+                 rnd64(),
+                 1,
+                 batch * 8 + k
+                 ));
+        end
+        run_blocks(1);
+        settle();
+      end
+      ring_busy_permille = 0;
+      release_cycles.delete();
+      run_blocks(16);
+      settle();
+      worst = 0;
+      sum   = 0;
+      for (int k = 4; k < release_cycles.size(); k++) begin
+        intervals.push_back(release_cycles[k] - release_cycles[k-1]);
+      end
+      foreach (intervals[k]) begin
+        sum += intervals[k];
+        if (intervals[k] > worst) worst = intervals[k];
+      end
+      if (intervals.size() == 0) begin
+        fail("no block intervals measured");
+      end else begin
+        $display(
+            "  cycles per block with 64 channels: mean %0d, worst %0d over %0d blocks (budget %0d)",
+            sum / intervals.size(), worst, intervals.size(), CycleBudget);
+        if (worst > CycleBudget)
+          fail($sformatf("worst block took %0d cycles, budget %0d", worst, CycleBudget));
+      end
+    endtask
+
+    // LFSR signals of every register length 1..32 with reloads, eight lengths per round
+    task test_lfsr_lengths();
+      model.epoch_schedule(1'b1, 300, 777);
+      for (int round = 0; round < 4; round++) begin
+        for (int e = 0; e < 8; e++) set_signal(e, random_lfsr_signal(round * 8 + e + 1));
+        for (int batch = 0; batch < 2; batch++) begin
+          for (int k = 0; k < 8; k++) commit(random_commit(batch * 8 + k, next_block + 1, k, 3));
+          run_blocks(2);
+          settle();
+        end
+        run_blocks(8);
+        for (int batch = 0; batch < 2; batch++) begin
+          for (int k = 0; k < 8; k++) commit(stop_commit(batch * 8 + k, next_block + 1));
+          run_blocks(2);
+          settle();
+        end
+      end
+    endtask
+
+    // memory codes from a loaded code memory, long codes wrapping the memory, a rebased commit
+    task test_memory_codes();
+      int unsigned lengths[8] = '{64, 1023, 4092, 10230, 65536, 131072, 200000, 777};
+      load_code_memory();
+      for (int e = 0; e < 8; e++) set_signal(e, memory_signal(lengths[e]));
+      model.epoch_schedule(1'b1, 0, 1100);
+      for (int k = 0; k < 8; k++) commit(random_commit(k * 3, 2, k, 2));
+      run_blocks(20);
+      commit(random_commit(9, next_block + 1, 3, 1));
+      run_blocks(4);
+      commit(random_commit(9, next_block + 1, 6, 1));
+      commit(random_commit(0, next_block + 2, 2, 1));
+      run_blocks(8);
+    endtask
+
+    // BOC subcarriers, every k with sine phasing and a few with cosine phasing
+    task test_boc();
+      for (int w = 0; w < 4096; w++) code_write(w, rnd());
+      model.epoch_schedule(1'b1, 2000, 600);
+      for (int round = 0; round < 2; round++) begin
+        for (int e = 0; e < 8; e++) begin
+          mgb_signal_t s;
+          if (e % 2 == 0) s = memory_signal(rnd_range(600, 5000));
+          else s = random_lfsr_signal(rnd_range(8, 32));
+          s.boc_k   = BocWidth'(round * 7 + e + 1);
+          s.boc_cos = (e >= 5);
+          set_signal(e, s);
+        end
+        for (int k = 0; k < 8; k++) commit(random_commit(k, next_block + 1, k, 2));
+        run_blocks(12);
+        for (int k = 0; k < 8; k++) commit(stop_commit(k, next_block + 1));
+        run_blocks(2);
+        settle();
+      end
+    endtask
+
+    // chip rate just below one chip per sample
+    task test_fast_chip();
+      mgb_signal_t s;
+      set_signal(0, ca_signal());
+      set_signal(1, memory_signal(600));
+      s = random_lfsr_signal(20);
+      s.code_length = 530;
+      set_signal(2, s);
+      for (int w = 0; w < 4096; w++) code_write(w, rnd());
+      model.epoch_schedule(1'b1, 100, 512);
+      commit(make_commit(
+             0,
+             1,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(9)
+             ),
+             5,
+             0,
+             32'hffff_ffff,
+             32'h0100_0000,
+             0,
+             1,
+             0
+             ));
+      commit(make_commit(
+             1,
+             1,
+             make_cfg(
+                 0, 1, random_taps(), 32'h3ff, ca_g2_init(10)
+             ),
+             1022,
+             32'hffff_0000,
+             32'hffff_fff0,
+             0,
+             0,
+             1,
+             0
+             ));
+      commit(make_commit(
+             2, 1, make_cfg(1, 1, random_taps(), 0, 0, 7), 300, 0, 32'hfffe_0000, 0, 0, 1, 0));
+      commit(make_commit(
+             3, 1, make_cfg(2, 1, random_taps(), rnd(), rnd()), 100, 0, 32'hffff_fffe, 0, 0, 1, 0));
+      run_blocks(24);
+    endtask
+
+    // code epochs on lane 0, between lanes and on the last sample of a block
+    task test_epoch_lanes();
+      int unsigned offsets[8] = '{0, 64, 259, 511, 7, 8, 1, 300};
+      logic [23:0] index;
+      logic [31:0] frac;
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 4 * 512 + 511, 2046);
+      for (int k = 0; k < 8; k++) begin
+        phase_for_epoch(1023, HalfChip, 512 * 2 + offsets[k], index, frac);
+        commit(make_commit(
+               k,
+               2,
+               make_cfg(
+                   0, 1, standard_taps(), 32'h3ff, ca_g2_init(k + 1)
+               ),
+               index,
+               frac,
+               HalfChip,
+               rnd(),
+               rnd64(),
+               1,
+               0
+               ));
+      end
+      run_blocks(30);
+    endtask
+
+    // reprogramming commits whose new epoch falls on lane 0, mid-group and the last sample
+    task test_commit_epoch();
+      int unsigned offsets[5] = '{0, 64, 333, 511, 200};
+      logic [23:0] index;
+      logic [31:0] frac;
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 6 * 512 + 333, 512);
+      for (int k = 0; k < 5; k++) begin
+        commit(make_commit(
+               k,
+               1,
+               make_cfg(
+                   0, 1, standard_taps(), 32'h3ff, ca_g2_init(k + 10)
+               ),
+               rnd_range(
+                   1, 1022
+               ),
+               rnd(),
+               HalfChip,
+               rnd(),
+               rnd64(),
+               1,
+               0
+               ));
+      end
+      run_blocks(4);
+      for (int k = 0; k < 5; k++) begin
+        phase_for_epoch(1023, HalfChip, offsets[k], index, frac, 32'd9);
+        // channel 4 integrates two periods, so its first epoch is no boundary
+        commit(make_commit(
+               k,
+               6,
+               make_cfg(
+                   0, (k == 4) ? 2 : 1, random_taps(), 32'h3ff, ca_g2_init(k + 20)
+               ),
+               index,
+               frac,
+               HalfChip,
+               rnd(),
+               rnd64(),
+               (k == 4) ? 2 : 1,
+               1000 + k
+               ));
+      end
+      // a fresh start whose epoch is at sample 0 of its commit block
+      phase_for_epoch(1023, HalfChip, 0, index, frac, 32'd3);
+      commit(make_commit(
+             5,
+             6,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(31)
+             ),
+             index,
+             frac,
+             HalfChip,
+             0,
+             0,
+             1,
+             0
+             ));
+      run_blocks(12);
+    endtask
+
+    // commits in descending channel order, busy and full refusals, a cancel
+    task test_commit_order();
+      bit accepted;
+      int order[4] = '{12, 9, 4, 1};
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 4 * 512 + 5, 512);
+      foreach (order[k]) commit(random_commit(order[k], 4, 0, 2));
+      send_commit(random_commit(9, 5, 0, 2), accepted);
+      if (accepted) fail("second pending commit for channel 9 accepted");
+      for (int c = 20; c < 24; c++) commit(random_commit(c, 4, 0, 2));
+      send_commit(random_commit(30, 4, 0, 2), accepted);
+      if (accepted) fail("ninth pending commit accepted");
+      settle();
+      check_status();
+      cancel_commit(20);
+      cancel_commit(31);
+      commit(random_commit(30, 4, 0, 2));
+      settle();
+      check_status();
+      run_blocks(6);
+      commit(stop_commit(12, next_block + 1));
+      commit(stop_commit(9, next_block + 1));
+      run_blocks(3);
+    endtask
+
+    // commits written after their block's visit started are refused late
+    task test_commit_late();
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 2 * 512 + 5, 512);
+      commit(random_commit(12, 2, 0, 2));
+      commit(random_commit(3, 2, 0, 2));
+      run_blocks(5);
+      settle();
+      // target is the block just visited: channel 40 disabled, channel 12 running
+      commit(random_commit(40, last_block, 0, 2));
+      commit(random_commit(12, last_block, 0, 2));
+      run_blocks(2);
+      // a target one block behind the next visit
+      present(BlockReady, next_block);
+      settle();
+      commit(random_commit(41, last_block - 1, 0, 2));
+      commit(random_commit(3, last_block - 1, 0, 2));
+      run_blocks(2);
+      // while block b is visited: channel 0's visit has started, so its commit for b is late,
+      // and a commit of channel 5 for b + 1 is on time
+      for (int c = 0; c < 8; c++) begin
+        if (c != 3) commit(random_commit(c, next_block + 1, 0, 2));
+      end
+      run_blocks(3);
+      present(BlockReady, next_block);
+      while (last_meas_index[0] < last_block * 512) @(negedge clk);
+      commit(random_commit(0, last_block, 0, 2));
+      commit(random_commit(5, next_block, 0, 2));
+      run_blocks(3);
+      // the refused commits left the channels as they were
+      commit(stop_commit(12, next_block + 1));
+      run_blocks(3);
+    endtask
+
+    // a PRN reprogrammed while active: old code up to the target block, the new one from it
+    task test_reprogram();
+      set_signal(0, ca_signal());
+      set_signal(1, memory_signal(1500));
+      for (int w = 0; w < 4096; w++) code_write(w, rnd());
+      model.epoch_schedule(1'b1, 100, 512);
+      commit(make_commit(
+             10,
+             2,
+             make_cfg(
+                 0, 1, '{-256, -128, 0, 128, 256}, 32'h3ff, ca_g2_init(5)
+             ),
+             500,
+             0,
+             32'h4ccc_cccd,
+             32'h0002_0000,
+             0,
+             1,
+             0
+             ));
+      run_blocks(10);
+      commit(make_commit(
+             10,
+             10,
+             make_cfg(
+                 0, 2, random_taps(), 32'h3ff, ca_g2_init(17)
+             ),
+             3,
+             rnd(),
+             32'h6000_0000,
+             -32'sd40000,
+             rnd64(),
+             1,
+             77
+             ));
+      run_blocks(4);
+      commit(make_commit(
+             10,
+             14,
+             make_cfg(
+                 1, 1, random_taps(), 0, 0, 200
+             ),
+             1499,
+             rnd(),
+             32'h7000_0000,
+             32'h0,
+             rnd64(),
+             1,
+             0
+             ));
+      run_blocks(1);
+      // the previous commit must be applied before the channel takes another
+      settle();
+      commit(make_commit(
+             10,
+             15,
+             make_cfg(
+                 0, 1, '{-256, -128, 0, 128, 256}, 32'h3ff, ca_g2_init(5)
+             ),
+             0,
+             0,
+             32'h4ccc_cccd,
+             32'h0002_0000,
+             0,
+             1,
+             0
+             ));
+      run_blocks(5);
+      commit(stop_commit(10, 20));
+      run_blocks(3);
+    endtask
+
+    // rate updates in blocks that hold an epoch, late, next-visit and replaced commands
+    task test_rate_epoch();
+      logic [23:0] index;
+      logic [31:0] frac;
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 6 * 512, 512);
+      // channel 0: epoch at sample 200 of block 6
+      phase_for_epoch(1023, HalfChip, 512 * 4 + 200, index, frac);
+      commit(make_commit(
+             0,
+             2,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(1)
+             ),
+             index,
+             frac,
+             HalfChip,
+             1000,
+             0,
+             1,
+             0
+             ));
+      // channel 1: the old rate wraps into sample 0 of block 6, whose fraction is above the new rate
+      phase_for_epoch(1023, HalfChip, 512 * 4, index, frac, 32'h6000_0000);
+      commit(make_commit(
+             1,
+             2,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(2)
+             ),
+             index,
+             frac,
+             HalfChip,
+             2000,
+             0,
+             1,
+             0
+             ));
+      // channel 2: P_INT 0 at sample 0 of block 6 with a fraction below the new rate but no wrap
+      phase_for_epoch(1023, 32'h4000_0000, 512 * 4, index, frac, 32'h5000_0000);
+      commit(make_commit(
+             2,
+             2,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(3)
+             ),
+             index,
+             frac,
+             32'h4000_0000,
+             3000,
+             0,
+             1,
+             0
+             ));
+      // channel 3: carrier only
+      commit(make_commit(
+             3,
+             2,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(4)
+             ),
+             4,
+             0,
+             HalfChip,
+             4000,
+             0,
+             1,
+             0
+             ));
+      run_blocks(4);
+      settle();
+      command(0, 32'h0001_0000, 32'h7000_0000, 6);
+      command(1, 32'h0002_0000, 32'h4000_0000, 6);
+      command(2, 32'h0003_0000, HalfChip, 6);
+      command(3, 32'hfff0_0000, HalfChip, 6);
+      command(3, 32'hffe0_0000, HalfChip, 6);  // replaces the pending one
+      run_blocks(6);
+      // late: target 9 written after block 9's visits
+      settle();
+      command(0, 32'h0004_0000, 32'h6000_0000, last_block);
+      command(1, 32'h0005_0000, 32'h5000_0000, last_block - 1);
+      run_blocks(2);
+      // next visit
+      settle();
+      command(2, 32'h0006_0000, 32'h5555_5555, 0, 1'b1);
+      command(3, 32'h0007_0000, 32'h6666_6666, next_block + 40, 1'b1);
+      run_blocks(3);
+      // a command waiting when its channel is reprogrammed is cancelled
+      command(0, 32'h0008_0000, 32'h5000_0000, next_block + 3);
+      commit(make_commit(
+             0,
+             next_block + 2,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(8)
+             ),
+             9,
+             0,
+             HalfChip,
+             0,
+             0,
+             1,
+             0
+             ));
+      run_blocks(6);
+      // commands to a disabled channel are refused
+      command(40, 1, 1, next_block + 1);
+    endtask
+
+    // lost blocks mid-integration, holding a boundary, at sample 0 of a boundary, at a commit
+    task test_lost_blocks();
+      logic [23:0] index;
+      logic [31:0] frac;
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 3 * 512 + 50, 512);
+      commit(make_commit(
+             0,
+             2,
+             make_cfg(
+                 0, 4, standard_taps(), 32'h3ff, ca_g2_init(1)
+             ),
+             1,
+             5,
+             HalfChip,
+             100,
+             0,
+             1,
+             0
+             ));
+      commit(make_commit(
+             1,
+             2,
+             make_cfg(
+                 0, 1, random_taps(), 32'h3ff, ca_g2_init(2)
+             ),
+             200,
+             0,
+             HalfChip,
+             -32'sd100,
+             0,
+             1,
+             0
+             ));
+      // channel 2 has its boundary at sample 0 of block 10
+      phase_for_epoch(1023, HalfChip, 512 * 8, index, frac);
+      commit(make_commit(
+             2,
+             2,
+             make_cfg(
+                 0, 1, random_taps(), 32'h3ff, ca_g2_init(3)
+             ),
+             index,
+             frac,
+             HalfChip,
+             7,
+             0,
+             1,
+             0
+             ));
+      run_blocks(3);  // 0..2
+      lose_block();  // 3
+      run_blocks(1);  // 4
+      lose_block();  // 5
+      run_blocks(4);  // 6..9
+      lose_block();  // 10
+      lose_block();  // 11
+      run_blocks(3);  // 12..14
+      commit(
+          make_commit(
+          3, 16, make_cfg(0, 1, standard_taps(), 32'h3ff, ca_g2_init(4)), 2, 0, HalfChip, 0, 0, 1, 0
+          ));
+      commit(make_commit(
+             1,
+             16,
+             make_cfg(
+                 0, 2, standard_taps(), 32'h3ff, ca_g2_init(5)
+             ),
+             500,
+             0,
+             HalfChip,
+             0,
+             0,
+             1,
+             0
+             ));
+      run_blocks(1);  // 15
+      lose_block();  // 16, the commit block
+      run_blocks(10, 200);
+    endtask
+
+    // saturation of every tap with a large constant input over a long integration
+    task test_saturation();
+      mgb_signal_t s;
+      logic [23:0] index;
+      logic [31:0] frac;
+      s = '0;
+      s.code_length = 1_150_000;
+      s.lfsr1_length = 1;
+      s.lfsr1_taps = 0;
+      set_signal(0, s);
+      data_mode = DataConstant;
+      constant_sample = 8'h77;  // +15 on I and Q
+      watchdog_limit = 4_000_000;
+      // the first epoch at sample 2 of block 1, the next 2.3 million samples later
+      phase_for_epoch(1_150_000, HalfChip, 2, index, frac);
+      commit(make_commit(0, 1, make_cfg(0, 1, standard_taps()), index, frac, HalfChip, 0, 0, 1, 0));
+      commit(make_commit(
+             1,
+             1,
+             make_cfg(
+                 0, 1, standard_taps()
+             ),
+             index,
+             frac,
+             HalfChip,
+             0,
+             64'h0000_0000_8000_0000,
+             1,
+             0
+             ));
+      run_blocks(4500);
+      commit(stop_commit(0, next_block + 1));
+      commit(stop_commit(1, next_block + 1));
+      run_blocks(3);
+    endtask
+
+    // a second boundary in one visit disables the channel with an error
+    task test_second_boundary();
+      mgb_signal_t s;
+      set_signal(0, ca_signal());
+      set_signal(1, memory_signal(64));
+      set_signal(2, memory_signal(200));
+      for (int w = 0; w < 256; w++) code_write(w, rnd());
+      model.epoch_schedule(1'b1, 100, 512);
+      commit(
+          make_commit(
+          9, 1, make_cfg(0, 1, standard_taps(), 32'h3ff, ca_g2_init(6)), 3, 0, HalfChip, 0, 0, 1, 0
+          ));
+      commit(make_commit(
+             8, 2, make_cfg(2, 1, standard_taps(), 0, 0, 3), 1, 0, 32'h7333_3333, 0, 0, 1, 0));
+      run_blocks(2);
+      commit(make_commit(
+             7, 3, make_cfg(1, 1, standard_taps(), 0, 0, 1), 1, 0, 32'hc000_0000, 0, 0, 1, 0));
+      run_blocks(8);
+      settle();
+      check_status();
+      if (error_irq_cycles == 0) fail("channel error interrupt never raised");
+      @(negedge clk);
+      chan_error_clear[7] = 1'b1;
+      @(negedge clk);
+      chan_error_clear[7] = 1'b0;
+      model.clear_error(7);
+      repeat (4) @(negedge clk);
+      check_status();
+      commit(make_commit(
+             7,
+             next_block + 1,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(7)
+             ),
+             3,
+             0,
+             HalfChip,
+             0,
+             0,
+             1,
+             0
+             ));
+      run_blocks(6);
+    endtask
+
+    // front-end restart with commits, commands and the epoch schedule pending
+    task test_restart();
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 100, 600);
+      for (int c = 0; c < 6; c++) begin
+        commit(make_commit(
+               c * 7,
+               2,
+               make_cfg(
+                   0, 1 + c % 3, random_taps(), 32'h3ff, ca_g2_init(c + 1)
+               ),
+               rnd_range(
+                   1, 1022
+               ),
+               rnd(),
+               random_rate(
+                   1023, 1 + c % 3
+               ),
+               rnd(),
+               rnd64(),
+               1,
+               0
+               ));
+      end
+      run_blocks(6);
+      settle();
+      commit(random_commit(10, 40, 0, 1));
+      commit(random_commit(20, 41, 0, 1));
+      command(7, 32'h1000, 32'h5000_0000, 30);
+      command(14, 32'h2000, 32'h5000_0000, 31, 1'b0);
+      lose_block();
+      present(BlockRestart, 0);
+      settle();
+      check_status();
+      run_blocks(3);
+      model.epoch_schedule(1'b1, 5 * 512 + 10, 512);
+      for (int c = 0; c < 4; c++) commit(random_commit(c, 5, 0, 1));
+      run_blocks(10);
+    endtask
+
+    // NCO phases over many context restores against the model's continuous phases
+    task test_continuity();
+      int blocks;
+      blocks = long_run ? 3000 : 400;
+      watchdog_limit = longint'(blocks) * 3000 + 100_000;
+      set_signal(0, ca_signal());
+      set_signal(1, random_lfsr_signal(25));
+      model.epoch_schedule(1'b1, 700, 517);
+      for (int c = 0; c < 4; c++) begin
+        commit(make_commit(
+               c * 16 + 3,
+               1,
+               make_cfg(
+                   c % 2, 1 + c, random_taps(), 32'h3ff, (c % 2 == 0) ? ca_g2_init(c + 1) : rnd()
+               ),
+               rnd_range(
+                   1, 60
+               ),
+               rnd(),
+               random_rate(
+                   signal_length(c % 2), 1 + c
+               ),
+               rnd(),
+               rnd64(),
+               1,
+               0
+               ));
+      end
+      for (int k = 0; k < blocks / 25; k++) begin
+        run_blocks(25);
+        command(int'(rnd_range(0, 3)) * 16 + 3, rnd(), random_rate(64, 1) + 32'h0100_0000,
+                next_block + rnd_range(0, 2));
+      end
+    endtask
+
+    // STOP finishes the current block, then no visit starts and no record leaves until cleared
+    task test_stop();
+      int seen_before;
+      longint unsigned stopped_at;
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 100, 512);
+      for (int c = 0; c < 4; c++) begin
+        commit(make_commit(
+               c * 5,
+               1,
+               make_cfg(
+                   0, 1, random_taps(), 32'h3ff, ca_g2_init(c + 3)
+               ),
+               rnd_range(
+                   1, 1022
+               ),
+               rnd(),
+               random_rate(
+                   1023, 1
+               ),
+               rnd(),
+               rnd64(),
+               1,
+               0
+               ));
+      end
+      run_blocks(6);
+      @(negedge clk);
+      stop = 1'b1;
+      while (!stopped) @(negedge clk);
+      stopped_at  = cycle;
+      seen_before = records_seen;
+      fork
+        run_blocks(3);
+      join_none
+      repeat (3000) @(negedge clk);
+      if (!stopped) fail("stopped_o fell while STOP was held");
+      if (records_seen != seen_before) begin
+        fail($sformatf("%0d records while stopped", records_seen - seen_before));
+      end
+      @(negedge clk);
+      stop = 1'b0;
+      wait fork;
+      run_blocks(3);
+    endtask
+
+    // a core reset in the middle of a visit, then a commit offered in the first cycle after it
+    task test_core_reset();
+      mgb_commit_req_t req;
+      int fired;
+      int responses;
+      set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 100, 512);
+      for (int c = 0; c < 8; c++) commit(random_commit(c * 3, 1, 0, 2));
+      run_blocks(5);
+      present(BlockReady, next_block);
+      repeat (150) @(negedge clk);
+      if (!busy) fail("no visit in progress when the reset was applied");
+
+      // the reset clears the design, the model and the bench's ring
+      rst_n   = 1'b0;
+      signals = '0;
+      model.reset();
+      model.set_option(OptBlockLostEvent, 0);
+      model.set_option(OptEpochOffEvent, 0);
+      for (int s = 0; s < 4; s++) slot_busy[s] = 1'b0;
+      foreach (changed_at[c]) changed_at[c] = 0;
+      repeat (8) @(negedge clk);
+      signals[0] = ca_signal();
+      model.set_signal(0, ca_signal());
+      model.epoch_schedule(1'b1, 40 * 512 + 7, 512);
+      req = random_commit(9, 41, 0, 2);
+      void'(model.commit(req));
+      changed_at[9] = 41;
+      fired = commit_fire;
+      responses = commit_rsp_count;
+      rst_n = 1'b1;
+      commit_req_valid = 1'b1;
+      commit_req = req;
+      wait (commit_fire != fired);
+      @(negedge clk);
+      commit_req_valid = 1'b0;
+      wait (commit_rsp_count != responses);
+      if (last_commit_rsp.status != RspOk) fail("commit after the reset refused");
+      check_status();
+      next_block = 40;
+      last_kind  = -1;
+      run_blocks(8);
+    endtask
+
+    // measurement epochs that fell behind catch up one block at a time
+    task test_epoch_late();
+      set_signal(0, ca_signal());
+      commit(make_commit(
+             2,
+             1,
+             make_cfg(
+                 0, 1, standard_taps(), 32'h3ff, ca_g2_init(2)
+             ),
+             6,
+             0,
+             HalfChip,
+             123,
+             0,
+             1,
+             0
+             ));
+      run_blocks(6);
+      settle();
+      model.epoch_schedule(1'b1, 1000, 700);
+      run_blocks(12);
+    endtask
+
+    // random mix on a fixed seed
+    task test_random(int unsigned seed_value);
+      int channels[$];
+      int c;
+      int entry;
+      int blocks;
+      mgb_model_channel_t v;
+      seed(seed_value);
+      load_code_memory();
+      set_signal(0, ca_signal());
+      for (int e = 1; e < 4; e++) set_signal(e, random_lfsr_signal(rnd_range(1, 32)));
+      set_signal(4, memory_signal(rnd_range(64, 140000)));
+      set_signal(5, memory_signal(rnd_range(600, 3000)));
+      set_signal(6, memory_signal(rnd_range(600, 3000), rnd_range(1, 15), rnd() % 2));
+      begin
+        mgb_signal_t s;
+        s = random_lfsr_signal(rnd_range(1, 32));
+        s.boc_k = BocWidth'(rnd_range(1, 15));
+        s.boc_cos = rnd() % 2;
+        set_signal(7, s);
+      end
+      model.epoch_schedule(1'b1, rnd_range(0, 2000), rnd_range(512, 1500));
+      ring_busy_permille = rnd_range(0, 100);
+      blocks = long_run ? 400 : 60;
+      watchdog_limit = longint'(blocks) * 40_000 + 200_000;
+      for (int k = 0; k < blocks; k++) begin
+        if (k % 5 == 0) begin
+          // host actions whose outcome depends on visit timing run at a quiet point
+          settle();
+          for (int a = 0; a < rnd_range(1, 6); a++) begin
+            c = int'(rnd_range(0, 31));
+            v = model.channel(c);
+            case (rnd() % 8)
+              0, 1, 2: commit(random_commit(c, next_block + rnd_range(0, 3), rnd_range(0, 7), 3));
+              3: commit(stop_commit(c, next_block + rnd_range(0, 2)));
+              4: cancel_commit(c);
+              5: command(c, rnd(), random_rate(64, 1), next_block - rnd_range(1, 3));
+              6: command(c, rnd(), random_rate(64, 1), 0, 1'b1);
+              default: command(c, rnd(), random_rate(64, 1), next_block + rnd_range(0, 4));
+            endcase
+          end
+        end else if (rnd() % 3 == 0) begin
+          c = int'(rnd_range(0, 31));
+          command(c, rnd(), random_rate(64, 1), next_block + rnd_range(1, 3));
+        end
+        run_blocks(1, 60);
+      end
+    endtask
+
+    task dispatch(int id, int unsigned seed_value);
+      case (id)
+        0: test_one_channel();
+        1: test_two_channels();
+        2: test_64_channels();
+        3: test_lfsr_lengths();
+        4: test_memory_codes();
+        5: test_boc();
+        6: test_fast_chip();
+        7: test_epoch_lanes();
+        8: test_commit_epoch();
+        9: test_commit_order();
+        10: test_reprogram();
+        11: test_rate_epoch();
+        12: test_lost_blocks();
+        13: test_saturation();
+        14: test_second_boundary();
+        15: test_restart();
+        16: test_continuity();
+        17: test_epoch_late();
+        18: test_stop();
+        19: test_commit_late();
+        20: test_core_reset();
+        default: test_random(seed_value);
+      endcase
+    endtask
+
+    task run_test(int id, int unsigned seed_value);
+      longint unsigned cycles;
+      int assertion_errors;
+      test_name = (id == RandomTest) ? $sformatf("random_seed%0d", seed_value) : test_names[id];
+      seed(seed_value);
+      reset_bench();
+      test_errors = 0;
+      watchdog_fired = 1'b0;
+      watchdog_limit = 600_000;
+      test_start = cycle;
+      assertion_errors = tb_error_count();
+      fork
+        begin
+          dispatch(id, seed_value);
+          finish_test();
+        end
+        begin
+          while (cycle - test_start < watchdog_limit) @(posedge clk);
+          watchdog_fired = 1'b1;
+        end
+      join_any
+      disable fork;
+      cycles = cycle - test_start;
+      if (watchdog_fired)
+        fail($sformatf("cycle watchdog expired after %0d cycles", watchdog_limit));
+      assertion_errors = tb_error_count() - assertion_errors;
+      if (assertion_errors != 0) fail($sformatf("%0d RTL assertion failures", assertion_errors));
+      if (test_errors == 0) begin
+        total_passed++;
+        $display("PASS %s (%0d cycles, %0d records)", test_name, cycles, records_seen);
+      end else begin
+        total_failed++;
+        $display("FAIL %s (%0d errors, %0d cycles)", test_name, test_errors, cycles);
+      end
+      records_seen = 0;
+    endtask
+
+    task main();
+      long_run = $test$plusargs("long");
+      verbose  = $test$plusargs("verbose");
+      if (!$value$plusargs("test=%s", only_test)) only_test = "";
+      random_seeds = long_run ? 12 : 3;
+      for (int k = 0; k < NumDirected; k++) begin
+        if (only_test == "" || only_test == test_names[k]) run_test(k, 100 + k);
+      end
+      for (int s = 1; s <= random_seeds; s++) begin
+        if (only_test == "" || only_test == "random") run_test(RandomTest, s);
+      end
+      if (optional_lost_events == 0) $display("note: no block-lost events seen at this unit");
+      if (optional_epoch_events == 0) $display("note: no epoch-off events seen at this unit");
+      $display("%0d passed, %0d failed", total_passed, total_failed);
+      tb_exit((total_failed == 0 && total_passed > 0) ? 0 : 1);
+    endtask
