@@ -49,5 +49,4 @@ phase-selector construction (PRN 1 starts 1100100000), the reload count of
 an L5-style register, the BOC formula, a hand-computed dump of a constant
 input, saturation over a long integration, commit, command, lost-block,
 channel-error and restart events, and 200 random channels against a
-brute-force sum over absolute sample indices. The open readings of the
-documents are listed in `QUESTIONS.md`.
+brute-force sum over absolute sample indices.
