@@ -82,7 +82,8 @@ build-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* build
 
 run-%:
-	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) run
+	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
+	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# Apply each mutant of mutants.tsv to a copy of the tree and run its test.
+# usage: run.sh [UNIT...]   (no argument: every row)
+# The test column is BENCH:TEST, where TEST "all" runs the bench's whole run
+# target. A mutant is killed when its bench builds and the test then fails.
+# A build failure or a line that cannot be found counts as a failure of this
+# run, so the table gets fixed.
+set -uo pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table="$here/mutants.tsv"
+work=${MUTANT_DIR:-/tmp/mgb_mutants}
+jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+units=" $* "
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy="$work/m$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # The drawn line, or the one line that still carries its text
+  local current target
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  target=$line
+  if [ "$current" != "$old" ]; then
+    target=$(awk -v old="$old" '{ t = $0; sub(/^[[:space:]]+/, "", t); if (t == old) print NR }' \
+      "$copy/$file")
+    if [ "$(printf '%s\n' "$target" | grep -c .)" -ne 1 ]; then
+      echo "mutant $id: LINE GONE ($file:$line)"
+      return 2
+    fi
+  fi
+  local indent
+  indent=$(sed -n "${target}p" "$copy/$file" | sed 's/[^[:space:]].*//')
+  NEW="$indent$new" LINE="$target" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' \
+    "$copy/$file"
+
+  local bench=${test%%:*} name=${test#*:} plusargs=""
+  [ "$name" = "all" ] || plusargs="+test=$name"
+  if ! make -C "$copy" BUILD_DIR="$copy/build" "build-$bench" > "$copy/build.log" 2>&1; then
+    echo "mutant $id: NOT BUILT ($bench)"
+    return 2
+  fi
+  if timeout 900 make -C "$copy" BUILD_DIR="$copy/build" TESTS="$name" PLUSARGS="$plusargs" \
+      "run-$bench" > "$copy/run.log" 2>&1 &&
+      grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$' "$copy/run.log"; then
+    echo "mutant $id: SURVIVED ($test) $file:$target"
+    return 1
+  fi
+  echo "mutant $id: killed ($test)"
+  rm -rf "$copy"
+  return 0
+}
+export -f run_one
+export root work
+
+rows=$(mktemp)
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line old new test class; do
+  if [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]]; then
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+  fi
+done > "$rows"
+
+total=$(wc -l < "$rows")
+if [ "$total" -eq 0 ]; then
+  echo "no mutant rows selected"
+  exit 1
+fi
+results=$(mktemp)
+tr '\n' '\0' < "$rows" | xargs -0 -P "$jobs" -I{} bash -c \
+  'IFS=$'"'"'\t'"'"' read -r id file line old new test <<< "$1"; run_one "$id" "$file" "$line" "$old" "$new" "$test"' _ {} \
+  | tee "$results"
+killed=$(grep -c ': killed' "$results" || true)
+failed=$((total - killed))
+echo "$killed passed, $failed failed"
+[ "$failed" -eq 0 ]
