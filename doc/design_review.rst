@@ -34,8 +34,9 @@ First review
        interlock clears and before the rate multiples and prefetch
        addresses. The consuming read clears a pending flag and a write in
        the same cycle wins.
-     - ``tb_corr`` tests ``r1_one_channel_back_to_back``,
-       ``r1_two_channels_back_to_back`` and ``commit_memory_code``,
+     - ``tb_corr`` tests ``one_channel`` (one channel on back-to-back
+       blocks) and ``two_channels`` (two channels on back-to-back blocks
+       with host commands and a commit on a memory-code channel),
        bit-exact against the model. Hardware-loop cases wait for the loop
        engine.
    * - R2
@@ -46,9 +47,9 @@ First review
        mode. At its visit the pending command is discarded, the generation
        advances and a loop-init item resets the loop state. Stale commands
        are dropped.
-     - Command discard and generation: ``tb_corr`` test
-       ``commit_discards_command``. Loop-init and hardware-loop handover:
-       not built yet (loop engine).
+     - Command discard and generation: ``tb_corr`` test ``rate_epoch``
+       (a waiting command cancelled by a commit). Loop-init and
+       hardware-loop handover: not built yet (loop engine).
    * - R3
      - A commit in a block that holds the new code's epoch gives a
        truncated dump and a boundary dump in one visit, and the channel is
@@ -57,7 +58,7 @@ First review
      - Nothing accumulates after a commit until the new code's first
        boundary, and the truncated dump does not count toward the
        one-boundary rule.
-     - ``tb_corr`` test ``r3_commit_epoch`` with the new epoch on lane 0,
+     - ``tb_corr`` test ``commit_epoch`` with the new epoch on lane 0,
        mid-group and the last sample of the commit block.
    * - R4
      - Two commits for one block in descending channel order; an in-order
@@ -66,7 +67,9 @@ First review
      - medium
      - Eight flop entries matched by channel. A commit whose block has
        passed is refused and reported.
-     - ``tb_corr`` tests ``r4_descending_commits`` and ``r4_late_commit``.
+     - ``tb_corr`` tests ``commit_order`` and ``commit_late``. The first
+       run of ``commit_order`` found that a refused ninth commit overwrote
+       a pending entry, which is fixed.
    * - R5
      - An invalid dump during FLL pull-in leaves the FLL reference one dump
        stale, and the next cross-dot spans two intervals.
@@ -83,9 +86,8 @@ First review
      - The front-end restart passes through the block stream as a marker.
        It cancels and reports pending commits, host commands and the epoch
        schedule, and stops every channel with a flag.
-     - ``tb_corr`` test ``r6_restart``; top-level test
-       ``fe_reset_pending``. The armed capture waits for the acquisition
-       engine.
+     - ``tb_corr`` test ``restart``; top-level test ``fe_reset_pending``.
+       The armed capture waits for the acquisition engine.
    * - R7
      - A core reset in mid-burst leaves the interconnect waiting for WLAST,
        and a late B response advances a ring over a record not in memory.
@@ -93,7 +95,8 @@ First review
      - Both AXI interfaces reset with ``rst_ni``, and the interconnect
        ports share that reset. A stop bit and an idle status let software
        quiesce first.
-     - Top-level tests ``core_reset_traffic`` and ``quiesce_reset``.
+     - Top-level tests ``core_reset_traffic`` and ``quiesce_reset``;
+       ``tb_corr`` test ``core_reset``.
    * - R8
      - An iterative CORDIC gives five operations of 17 cycles per dump,
        far past 48 cycles.
@@ -121,8 +124,9 @@ First review
      - medium
      - Each LFSR steps a fixed eight times per cycle into a chip window,
        and the code NCO takes 0 to 8 chips from it.
-     - ``tb_corr`` tests ``lfsr_lengths`` and ``max_chip_rate``. The
-       synthesis timing of the loop waits for ``make synth``.
+     - ``tb_corr`` tests ``lfsr_lengths`` and ``fast_chip``, and the
+       top-level test ``codes``. The synthesis timing of the loop is read
+       from ``make synth``.
    * - R12
      - The FFT delay lines were counted for one FFT, and the 1,024-point
        line did not fit its macro.
@@ -154,8 +158,9 @@ Second review
      - Each side of each crossing is reset only by its own domain's reset.
        The other side's reset arrives as a synchronized request that
        clears it synchronously. Handshake data registers are not reset.
-     - ``tb_crossing`` reset tests; top-level tests ``fe_reset_traffic``
-       and ``core_reset_pulse``.
+     - ``tb_crossing`` (each side reset alone in mid-traffic) and the
+       ``mgb_cdc_fifo`` proof of ``make formal``; top-level tests
+       ``reset_fe_alone``, ``reset_core_alone`` and ``core_reset_pulse``.
    * - S2
      - A commit that reprograms a running channel to another PRN does not
        carry the configuration word, so the PRN's initial states change
@@ -164,7 +169,8 @@ Second review
      - high
      - The commit carries the whole configuration word, which is written
        at the target visit before any code reload or prefetch uses it.
-     - ``tb_corr`` test ``prn_reprogram``.
+     - ``tb_corr`` test ``reprogram`` and top-level test
+       ``corner_prn_reprogram``.
    * - S3
      - A channel committed in software-loop mode follows the satellite by
        host commands, then switches to hardware loops and restarts its

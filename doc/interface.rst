@@ -66,9 +66,10 @@ request that clears it synchronously, so a reset in one domain never
 changes a signal in the other domain asynchronously.
 
 A core reset alone clears all core state and every channel enable. While
-``rst_ni`` is low the AXI4-Lite slave holds ``awready``, ``wready``,
-``arready``, ``bvalid`` and ``rvalid`` low, and the AXI4 master holds
-``awvalid`` and ``wvalid`` low. As AXI requires, the interconnect ports
+``rst_ni`` is low, and for two ``clk_i`` cycles after it rises while the
+synchronized release passes, the AXI4-Lite slave holds ``awready``,
+``wready``, ``arready``, ``bvalid`` and ``rvalid`` low, and the AXI4
+master holds ``awvalid`` and ``wvalid`` low. As AXI requires, the interconnect ports
 connected to both AXI interfaces must share ``rst_ni``, so no response
 from before a reset arrives after it. The front-end side keeps counting
 samples and the pulse output keeps its settings. The crossing drops words
@@ -121,7 +122,8 @@ the index that the next accepted sample will receive, read at the
 ``fe_clk_i`` rising edge after the mark, depending on where the mark falls
 against the clock. A mark that comes while the previous capture is still
 crossing to the core, or while the core is in reset, is counted as an
-overrun and not captured. A mark input that is already high when the
+overrun and not captured. The overrun count crosses with the next captured
+mark, so MARK_OVERRUNS and the MARK_OVERRUN interrupt follow that mark. A mark input that is already high when the
 front-end reset ends is not an edge.
 
 Pulse output

@@ -69,6 +69,16 @@ module mgb_top
   localparam int unsigned NumCommits = Cfg.NumCommits;
   localparam int unsigned NumSignals = Cfg.NumSignals;
 
+  // Core reset, released synchronously. The ingest and the timebase take the
+  // raw resets because they synchronize each domain's reset themselves.
+  logic core_rst_n;
+
+  mgb_reset_sync u_core_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(core_rst_n)
+  );
+
   // Bus structs
   mgb_axil_req_t axil_req;
   mgb_axil_rsp_t axil_rsp;
@@ -294,7 +304,7 @@ module mgb_top
       .Cfg(Cfg)
   ) u_correlator (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (core_rst_n),
       .block_valid_i     (tag_valid),
       .block_ready_o     (tag_ready),
       .block_i           (tag),
@@ -346,7 +356,7 @@ module mgb_top
       .Cfg(Cfg)
   ) u_codegen (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (core_rst_n),
       .signals_i          (signals),
       .load_valid_i       (cg_load_valid),
       .load_ready_o       (cg_load_ready),
@@ -374,7 +384,7 @@ module mgb_top
       .Cfg(Cfg)
   ) u_host (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (core_rst_n),
       .axil_req_i        (axil_req),
       .axil_rsp_o        (axil_rsp),
       .commit_req_valid_o(commit_req_valid),
@@ -435,7 +445,7 @@ module mgb_top
       .Cfg(Cfg)
   ) u_record (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (core_rst_n),
       .rec_valid_i       (rec_valid),
       .rec_i             (rec),
       .ring_cfg_i        (ring_cfg),
