@@ -78,7 +78,10 @@ word arrives is the first block processed. Software should quiesce the
 engine first with the ``STOP`` bit and wait for ``IDLE``.
 
 A front-end reset alone restarts the sample count at zero and ignores
-``fe_valid_i`` while ``fe_rst_ni`` is low. Its effects on channels,
+``fe_valid_i`` while ``fe_rst_ni`` is low and at the first four
+``fe_clk_i`` rising edges after it rises, while the release passes two
+synchronizers. Sample 0 is the first sample presented at the fifth rising
+edge or later. Its effects on channels,
 commits, commands and the epoch schedule are given in the specification
 ("Front-end reset"). The time-mark capture and pulse settings in the
 front-end domain are cleared by it, so the pulse stays low until new

@@ -69,14 +69,23 @@ module mgb_top
   localparam int unsigned NumCommits = Cfg.NumCommits;
   localparam int unsigned NumSignals = Cfg.NumSignals;
 
-  // Core reset, released synchronously. The ingest and the timebase take the
-  // raw resets because they synchronize each domain's reset themselves.
+  // Resets, released synchronously. The ingest and the timebase synchronize
+  // each domain's reset again inside. The front-end reset reaches both of them
+  // through one synchronizer first, so they leave reset on the same edge and
+  // agree on the first sample.
   logic core_rst_n;
+  logic fe_rst_n;
 
   mgb_reset_sync u_core_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(core_rst_n)
+  );
+
+  mgb_reset_sync u_fe_reset_sync (
+      .clk_i (fe_clk_i),
+      .rst_ni(fe_rst_ni),
+      .rst_no(fe_rst_n)
   );
 
   // Bus structs
@@ -241,7 +250,7 @@ module mgb_top
       .Cfg(Cfg)
   ) u_ingest (
       .fe_clk_i        (fe_clk_i),
-      .fe_rst_ni       (fe_rst_ni),
+      .fe_rst_ni       (fe_rst_n),
       .fe_i_i          (fe_i_i),
       .fe_q_i          (fe_q_i),
       .fe_index_i      (fe_index),
@@ -273,7 +282,7 @@ module mgb_top
       .Cfg(Cfg)
   ) u_timebase (
       .fe_clk_i         (fe_clk_i),
-      .fe_rst_ni        (fe_rst_ni),
+      .fe_rst_ni        (fe_rst_n),
       .fe_valid_i       (fe_valid_i),
       .time_mark_i      (time_mark_i),
       .pulse_o          (pulse_o),

@@ -65,6 +65,8 @@ module mgb_corr_dump
   localparam int unsigned KindWidth = 4;
   localparam int unsigned WordSelectWidth = 2;
   localparam int unsigned OwedKinds = 4;
+  localparam int unsigned RecordGap = 4;
+  localparam int unsigned RecordGapWidth = 2;
 
   typedef enum logic [KindWidth-1:0] {
     KindTruncated = 4'd0,
@@ -140,12 +142,30 @@ module mgb_corr_dump
   logic [KindWidth:0] next_kind;
   logic seq_emit;
   logic store_write;
+  logic record_space;
+  logic owed_emit;
+  logic [RecordGapWidth-1:0] record_gap_q;
+
+  // The record writer takes at most one record every RecordGap cycles, since
+  // each record costs its single-port queue two writes and two reads. Visits
+  // emit a few records at most, so the spacing never holds up a visit for long.
+  assign record_space = (record_gap_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_gap_q <= '0;
+    end else if (seq_emit || owed_emit) begin
+      record_gap_q <= RecordGapWidth'(RecordGap - 1);
+    end else if (!record_space) begin
+      record_gap_q <= record_gap_q - 1'b1;
+    end
+  end
   mgb_chan_ctx_t channel_context;
 
   assign start = !running_q && slot_valid_i[seq_slot_q] && done_i[seq_slot_q];
   assign finish = running_q && (pending_q == '0) && !store_needed_q;
   assign next_kind = first_kind(pending_q);
-  assign seq_emit = running_q && next_kind[KindWidth];
+  assign seq_emit = running_q && next_kind[KindWidth] && record_space;
   assign store_write = running_q && store_needed_q && store_held_q;
   assign store_take = store_write && (store_word_q == 2'd3);
 
@@ -264,7 +284,6 @@ module mgb_corr_dump
   logic [ChannelWidth:0] fe_command_first;
   logic [ChannelWidth:0] cancel_first;
   logic [ChannelWidth:0] stale_first;
-  logic owed_emit;
   logic [OwedKinds-1:0] owed_select;
 
   assign fe_commit_first = first_set(owed_fe_commit_q);
@@ -285,7 +304,7 @@ module mgb_corr_dump
     end
   end
 
-  assign owed_emit = !seq_emit && !stop_i && (owed_select != '0);
+  assign owed_emit = !seq_emit && record_space && !stop_i && (owed_select != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
