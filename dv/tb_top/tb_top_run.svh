@@ -1,0 +1,31 @@
+// Test dispatch
+
+task automatic run_test(string name);
+  case (name)
+    "track_sw_loops": test_track_sw_loops();
+    "latch_one_index": test_latch_one_index();
+    "conservation_long": test_conservation_long();
+    "full_load_64": test_full_load_64();
+    "record_latency": test_record_latency();
+    "codes": test_codes();
+    "corner_epoch_edge": test_corner_epoch_edge();
+    "corner_rate_epoch": test_corner_rate_epoch();
+    "corner_prn_reprogram": test_corner_prn_reprogram();
+    "corner_fe_overflow": test_corner_fe_overflow();
+    "corner_ring_overflow": test_corner_ring_overflow();
+    "corner_data_bit": test_corner_data_bit();
+    "time_mark_pulse": test_time_mark_pulse();
+    "reset_fe_alone": test_reset_fe_alone();
+    "reset_core_alone": test_reset_core_alone();
+    "fe_reset_pending": test_fe_reset_pending();
+    "core_reset_traffic": test_core_reset_traffic();
+    "quiesce_reset": test_quiesce_reset();
+    "core_reset_pulse": test_core_reset_pulse();
+    "ring_full": test_ring_full();
+    "queue_full": test_queue_full();
+    "error_response": test_error_response();
+    "backpressure": test_backpressure();
+    "registers": test_registers();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
