@@ -205,6 +205,211 @@
       note_visit(RingEvent, expected);
     endfunction
 
+    // records wait for the model's replay while it is deferred
+    function void take_record(mgb_rec_item_t item);
+      deferred_record_t held;
+      if (defer_model) begin
+        held.item  = item;
+        held.cycle = cycle;
+        deferred_records.push_back(held);
+      end else begin
+        check_record(item);
+      end
+    endfunction
+
+    // ---------------------------------------------------------------- command accounting
+
+    // Every command answered OK must be applied, dropped stale, cancelled or replaced by a newer
+    // OK of its channel. An event is credited to the open command unless a record of the same
+    // visit came out before that command was accepted, because the visit had then already read
+    // the pending slot and the event belongs to the older command.
+    function void accounting_reset();
+      cmd_fired.delete();
+      commit_fired.delete();
+      restart_markers_taken.delete();
+      for (int c = 0; c < Channels; c++) begin
+        last_commit_fire[c] = 0;
+        cmd_open[c] = 1'b0;
+        visit_block[c] = -1;
+        known_disabled[c] = 1'b1;
+        commits_outstanding[c] = 0;
+      end
+    endfunction
+
+    function void note_commit_fire(mgb_commit_req_t req);
+      fired_req_t entry;
+      entry.channel = int'(req.channel);
+      entry.add = req.op == CommitAdd;
+      entry.was_disabled = known_disabled[entry.channel];
+      entry.fire_cycle = cycle;
+      if (entry.add) begin
+        known_disabled[entry.channel] = 1'b0;
+        last_commit_fire[entry.channel] = cycle;
+      end
+      commit_fired.push_back(entry);
+    endfunction
+
+    function void note_commit_response(mgb_commit_rsp_t rsp);
+      fired_req_t entry;
+      if (commit_fired.size() == 0) begin
+        fail("commit response without a request");
+        return;
+      end
+      entry = commit_fired.pop_front();
+      if (!entry.add) return;
+      if (rsp.status == RspOk) commits_outstanding[entry.channel]++;
+      else if (commits_outstanding[entry.channel] == 0)
+        known_disabled[entry.channel] = entry.was_disabled;
+    endfunction
+
+    function void note_command_fire(mgb_cmd_req_t req);
+      fired_req_t entry;
+      entry.channel = int'(req.channel);
+      entry.add = 1'b0;
+      entry.was_disabled = known_disabled[entry.channel];
+      entry.fire_cycle = cycle;
+      cmd_fired.push_back(entry);
+    endfunction
+
+    function void note_command_response(mgb_cmd_rsp_t rsp);
+      fired_req_t entry;
+      int c;
+      if (cmd_fired.size() == 0) begin
+        fail("command response without a request");
+        return;
+      end
+      entry = cmd_fired.pop_front();
+      c = entry.channel;
+      if (rsp.status != RspOk) begin
+        commands_refused++;
+        return;
+      end
+      commands_ok++;
+      if (known_disabled[c] && entry.was_disabled) begin
+        fail($sformatf("command to channel %0d accepted at cycle %0d answered OK while disabled",
+                       c, entry.fire_cycle));
+      end
+      if (cmd_open[c]) commands_replaced++;
+      cmd_open[c] = 1'b1;
+      cmd_open_fire[c] = entry.fire_cycle;
+      cmd_open_response[c] = cycle;
+    endfunction
+
+    function void release_commit(int c);
+      if (commits_outstanding[c] > 0) commits_outstanding[c]--;
+    endfunction
+
+    function void account_record(mgb_rec_item_t item);
+      mgb_record_t r;
+      mgb_event_e code;
+      longint unsigned marker;
+      int c;
+      r = item.record;
+      c = int'(r.header.channel);
+
+      // visits
+      if (item.ring == RingDump || item.ring == RingMeas) begin
+        if (visit_block[c] != longint'(r.beat1 >> 9)) begin
+          visit_block[c] = longint'(r.beat1 >> 9);
+          visit_first_cycle[c] = cycle;
+        end
+        return;
+      end
+      if (item.ring != RingEvent) return;
+
+      code = mgb_event_e'(r.beat2[7:0]);
+      case (code)
+        EvCommandApplied, EvCommandStale, EvCommandCancelled: begin
+          if (!cmd_open[c]) return;
+          if (!r.header.flags[EventFlagFrontEnd] && visit_block[c] == longint'(r.beat1) &&
+              visit_first_cycle[c] <= cmd_open_fire[c])
+            return;
+          cmd_open[c] = 1'b0;
+          commands_accounted++;
+        end
+        EvCommitApplied: begin
+          release_commit(c);
+          if (r.beat3[0]) known_disabled[c] = 1'b0;
+          else if (commits_outstanding[c] == 0) known_disabled[c] = 1'b1;
+        end
+        EvCommitLate, EvCommitCancelled: release_commit(c);
+        EvChannelError: begin
+          if (commits_outstanding[c] == 0) known_disabled[c] = 1'b1;
+        end
+        EvFrontEndRestart: begin
+          restart_events_seen++;
+          restart_event_cycle = cycle;
+          if (restart_markers_taken.size() == 0) begin
+            fail("restart event without a restart marker");
+            marker = cycle;
+          end else begin
+            marker = restart_markers_taken.pop_front();
+          end
+          for (int k = 0; k < Channels; k++) begin
+            // records trail the engine, so a commit taken after the marker may already have
+            // restarted the channel and let a new command in
+            if (last_commit_fire[k] > marker) begin
+              known_disabled[k] = 1'b0;
+              commits_outstanding[k] = 1;
+              visit_block[k] = -1;
+              continue;
+            end
+            if (cmd_open[k]) begin
+              fail($sformatf(
+                   "command of channel %0d answered OK at cycle %0d outlived the restart",
+                   k,
+                   cmd_open_response[k]
+                   ));
+            end
+            cmd_open[k] = 1'b0;
+            visit_block[k] = -1;
+            known_disabled[k] = 1'b1;
+            commits_outstanding[k] = 0;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // a command still unaccounted at the end must still be waiting in its slot
+    function void check_accounting_end();
+      for (int c = 0; c < Channels; c++) begin
+        if (cmd_open[c] && !chan_status[c].command_pending) begin
+          fail($sformatf(
+               "command of channel %0d answered OK at cycle %0d vanished unreported",
+               c,
+               cmd_open_response[c]
+               ));
+        end
+      end
+      if (cmd_fired.size() != 0) fail("a command never got its response");
+      if (commit_fired.size() != 0) fail("a commit never got its response");
+    endfunction
+
+    // the epoch tag the model would give while the model is deferred
+    function mgb_block_tag_t race_tag(mgb_block_t blk);
+      mgb_block_tag_t tag;
+      longint unsigned first;
+      tag = '0;
+      tag.blk = blk;
+      if (blk.kind == BlockRestart) begin
+        race_epoch_on = 1'b0;
+        return tag;
+      end
+      if (!race_epoch_on) return tag;
+      first = longint'(blk.block) * 512;
+      if (race_epoch_next >= first && race_epoch_next < first + 512) begin
+        tag.epoch = 1'b1;
+        tag.epoch_offset = BlockOffsetWidth'(race_epoch_next - first);
+        race_epoch_next += race_epoch_period;
+      end else if (race_epoch_next < first) begin
+        tag.epoch = 1'b1;
+        tag.epoch_late = 1'b1;
+        race_epoch_next += race_epoch_period;
+      end
+      return tag;
+    endfunction
+
     function logic [63:0] make_word();
       if (data_mode == DataConstant) return {8{constant_sample}};
       return {rnd(), rnd()};
@@ -254,7 +459,12 @@
         restart_markers_given++;
       end
 
-      tag = model.block(blk);
+      if (defer_model) begin
+        tag = race_tag(blk);
+        deferred_tags.push_back(tag);
+      end else begin
+        tag = model.block(blk);
+      end
       if (verbose) begin
         $display("  @%0d block %s %0d epoch %b late %b offset %0d", cycle, kind.name(), index,
                  tag.epoch, tag.epoch_late, tag.epoch_offset);
@@ -693,6 +903,16 @@
       foreach (changed_at[c]) changed_at[c] = 0;
       foreach (last_meas_index[c]) last_meas_index[c] = 0;
       release_cycles.delete();
+      defer_model = 1'b0;
+      deferred_tags.delete();
+      deferred_records.delete();
+      race_log.delete();
+      race_epoch_on = 1'b0;
+      commands_ok = 0;
+      commands_refused = 0;
+      commands_replaced = 0;
+      commands_accounted = 0;
+      restart_events_seen = 0;
       next_block = 0;
       last_kind  = -1;
       model.reset();
@@ -711,6 +931,7 @@
       string warnings;
       settle();
       check_status();
+      check_accounting_end();
       for (int r = 0; r < 3; r++) begin
         ring = mgb_ring_e'(r);
         while (model.pop(

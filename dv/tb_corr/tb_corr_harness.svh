@@ -55,6 +55,68 @@
   // latest measurement seen per channel, which proves that a visit has started
   longint unsigned last_meas_index[Channels];
 
+  // ---------------------------------------------------------------- command accounting
+
+  // host requests between their handshake and their response
+  typedef struct {
+    int channel;
+    bit add;
+    bit was_disabled;
+    longint unsigned fire_cycle;
+  } fired_req_t;
+  fired_req_t cmd_fired[$];
+  fired_req_t commit_fired[$];
+
+  // last command answered OK per channel that no event has accounted for yet
+  bit cmd_open[Channels];
+  longint unsigned cmd_open_fire[Channels];
+  longint unsigned cmd_open_response[Channels];
+
+  // block and arrival of the first dump or measurement of each channel's latest visit
+  longint visit_block[Channels];
+  longint unsigned visit_first_cycle[Channels];
+
+  // channels that records show disabled with no commit accepted since
+  bit known_disabled[Channels];
+  int commits_outstanding[Channels];
+  longint unsigned last_commit_fire[Channels];
+
+  // restart markers taken by the correlator and not yet reported
+  longint unsigned restart_markers_taken[$];
+
+  int commands_ok = 0;
+  int commands_refused = 0;
+  int commands_replaced = 0;
+  int commands_accounted = 0;
+  int restart_events_seen = 0;
+  longint unsigned restart_event_cycle = 0;
+
+  // ---------------------------------------------------------------- deferred model
+
+  // While a command stream races a restart the model cannot know where each command landed, so
+  // blocks and records are held back and replayed once the engine's events have told us.
+  bit defer_model = 1'b0;
+  mgb_block_tag_t deferred_tags[$];
+  typedef struct {
+    mgb_rec_item_t item;
+    longint unsigned cycle;
+  } deferred_record_t;
+  deferred_record_t deferred_records[$];
+  bit race_epoch_on = 1'b0;
+  longint unsigned race_epoch_next = 0;
+  int unsigned race_epoch_period = 512;
+
+  typedef struct {
+    mgb_cmd_req_t req;
+    bit ok;
+    longint unsigned fire_cycle;
+    longint unsigned response_cycle;
+  } race_command_t;
+  race_command_t race_log[$];
+  bit race_stop = 1'b0;
+  bit race_probe = 1'b0;
+  int unsigned race_serial = 0;
+
   // ---------------------------------------------------------------- block driver
 
   longint unsigned next_block = 0;
@@ -125,7 +187,7 @@
   localparam logic [31:0] HalfChip = 32'h8000_0000;
 
   // test list
-  localparam int NumDirected = 21;
+  localparam int NumDirected = 22;
   localparam int RandomTest = 99;
   string test_names[NumDirected] = '{
       "one_channel",
@@ -148,7 +210,8 @@
       "epoch_late",
       "stop",
       "commit_late",
-      "core_reset"
+      "core_reset",
+      "restart_command_race"
   };
   string only_test = "";
   int unsigned random_seeds = 3;

@@ -52,7 +52,22 @@
   end
 
   always @(posedge clk) begin
-    if (rst_n && rec_valid) env.check_record(rec);
+    if (rst_n && rec_valid) env.take_record(rec);
+  end
+
+  // command accounting, from the handshakes, responses and records alone
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      env.accounting_reset();
+    end else begin
+      if (block_valid && block_ready && block_tag.blk.kind == BlockRestart)
+        restart_markers_taken.push_back(cycle);
+      if (commit_req_valid && commit_req_ready) env.note_commit_fire(commit_req);
+      if (commit_rsp_valid) env.note_commit_response(commit_rsp);
+      if (cmd_req_valid && cmd_req_ready) env.note_command_fire(cmd_req);
+      if (cmd_rsp_valid) env.note_command_response(cmd_rsp);
+      if (rec_valid) env.account_record(rec);
+    end
   end
 
   always @(posedge clk) begin

@@ -990,6 +990,297 @@
       run_blocks(8);
     endtask
 
+    // Host commands one after another, each offered as soon as the previous response is in. While
+    // race_probe is set, each command goes to a fresh probe channel whose slot is empty, because a
+    // command accepted at the restart into a full slot looks the same as a replacement.
+    task race_commands(int channels[$], int probes[$], int idle_channel);
+      mgb_cmd_req_t req;
+      race_command_t entry;
+      int fired;
+      int responses;
+      int probe_next;
+      int c;
+      probe_next = 0;
+      while (!race_stop) begin
+        req = '0;
+        c = -1;
+        while (race_probe && c < 0 && probe_next < probes.size()) begin
+          if (chan_status[probes[probe_next]].enabled &&
+              !chan_status[probes[probe_next]].command_pending)
+            c = probes[probe_next];
+          probe_next++;
+        end
+        if (c < 0) c = (rnd() % 8 == 0) ? idle_channel : channels[rnd()%channels.size()];
+        req.channel = ChannelWidth'(c);
+        // the carrier rate names the command in the measurement records
+        req.carrier_rate = 32'h5a00_0000 + race_serial;
+        req.code_rate = random_rate(1023, 1);
+        case (rnd() % 4)
+          0: req.target = BlockIndexWidth'(next_block + 60);
+          1: begin
+            req.next_visit = 1'b1;
+            req.target = BlockIndexWidth'(rnd_range(0, 100));
+          end
+          2: req.target = BlockIndexWidth'(next_block + rnd_range(0, 2));
+          default: req.target = BlockIndexWidth'((next_block > 2) ? next_block - 2 : 0);
+        endcase
+        race_serial++;
+        fired = cmd_fire;
+        responses = cmd_rsp_count;
+        cmd_req_valid = 1'b1;
+        cmd_req = req;
+        wait (cmd_fire != fired);
+        entry.fire_cycle = cycle;
+        @(negedge clk);
+        cmd_req_valid = 1'b0;
+        wait (cmd_rsp_count != responses);
+        entry.req = req;
+        entry.ok = last_cmd_rsp.status == RspOk;
+        entry.response_cycle = cycle;
+        race_log.push_back(entry);
+        if (verbose) begin
+          $display("  @%0d raced command %0d ch %0d target %0d next %b fired @%0d: %s", cycle,
+                   race_serial - 1, req.channel, req.target, req.next_visit, entry.fire_cycle,
+                   last_cmd_rsp.status.name());
+        end
+        // an odd gap now and then moves the offers against the restart's cycle
+        @(negedge clk);
+        if (rnd() % 4 == 0) @(negedge clk);
+      end
+    endtask
+
+    // the raced command of a channel whose carrier rate a measurement reports
+    function int race_command_by_rate(int channel, logic [31:0] rate);
+      foreach (race_log[k]) begin
+        if (race_log[k].ok && int'(race_log[k].req.channel) == channel &&
+            race_log[k].req.carrier_rate == rate)
+          return k;
+      end
+      return -1;
+    endfunction
+
+    // Tells the model what the engine reported for the raced commands, runs the held-back blocks
+    // through it and then compares the held-back records.
+    task replay_race();
+      typedef struct {
+        longint unsigned block;
+        int command;
+      } placed_t;
+      placed_t applied[$];
+      int cancelled[$];
+      int last_placed[Channels];
+      mgb_record_t r;
+      mgb_record_t m;
+      int c;
+      int k;
+      int found;
+      int posted;
+      longint unsigned b;
+
+      foreach (last_placed[ch]) last_placed[ch] = -1;
+      foreach (deferred_records[i]) begin
+        if (deferred_records[i].item.ring != RingEvent) continue;
+        r = deferred_records[i].item.record;
+        c = int'(r.header.channel);
+        if (r.beat2[7:0] == 8'(EvCommandApplied) && !r.header.flags[EventFlagFrontEnd]) begin
+          // the measurement of the same visit carries the rates the command set
+          b = r.beat1;
+          found = -1;
+          for (int j = i - 1; j >= 0 && found < 0; j--) begin
+            m = deferred_records[j].item.record;
+            if (deferred_records[j].item.ring == RingMeas && int'(m.header.channel) == c &&
+                (m.beat1 >> 9) == b)
+              found = j;
+          end
+          if (found < 0) begin
+            fail($sformatf("command applied to channel %0d in block %0d without a measurement", c,
+                           b));
+            continue;
+          end
+          m = deferred_records[found].item.record;
+          k = race_command_by_rate(c, m.beat3[31:0]);
+          if (k < 0) begin
+            fail($sformatf("channel %0d applied carrier rate %08x in block %0d, from no command", c,
+                           m.beat3[31:0], b));
+            continue;
+          end
+          if (k <= last_placed[c]) begin
+            fail($sformatf("channel %0d applied command %0d after command %0d", c, k,
+                           last_placed[c]));
+          end
+          if (race_log[k].response_cycle > deferred_records[i].cycle) begin
+            fail($sformatf("channel %0d reported command %0d applied before its response", c, k));
+          end
+          if (m.beat3[63:32] != race_log[k].req.code_rate) begin
+            fail($sformatf("channel %0d applied code rate %08x with command %0d, which has %08x", c,
+                           m.beat3[63:32], k, race_log[k].req.code_rate));
+          end
+          last_placed[c] = k;
+          applied.push_back('{block: b, command: k});
+        end else if (r.beat2[7:0] == 8'(EvCommandCancelled) &&
+                     r.header.flags[EventFlagFrontEnd]) begin
+          // the restart cancelled the newest command of the channel answered before the event
+          found = -1;
+          foreach (race_log[j]) begin
+            if (race_log[j].ok && int'(race_log[j].req.channel) == c &&
+                race_log[j].response_cycle <= deferred_records[i].cycle)
+              found = j;
+          end
+          if (found < 0 || found <= last_placed[c]) begin
+            fail($sformatf("restart cancelled a command of channel %0d never accepted", c));
+          end else begin
+            last_placed[c] = found;
+            cancelled.push_back(found);
+          end
+        end
+      end
+
+      // the blocks in order, each with the commands the engine applied in it
+      posted = 0;
+      foreach (deferred_tags[t]) begin
+        if (deferred_tags[t].blk.kind == BlockRestart) begin
+          foreach (cancelled[j]) begin
+            if (model.command(race_log[cancelled[j]].req) != CommandOk) begin
+              fail($sformatf("model refuses command %0d before the restart", cancelled[j]));
+            end
+          end
+        end else begin
+          foreach (applied[j]) begin
+            if (applied[j].block != longint'(deferred_tags[t].blk.block)) continue;
+            posted++;
+            if (model.command_at(
+                    race_log[applied[j].command].req, applied[j].block
+                ) != CommandOk) begin
+              fail($sformatf("model refuses command %0d for block %0d", applied[j].command,
+                             applied[j].block));
+            end
+          end
+        end
+        model.block_tagged(deferred_tags[t]);
+      end
+      if (posted != applied.size()) begin
+        fail($sformatf("%0d commands applied in blocks that were never presented",
+                       applied.size() - posted));
+      end
+
+      defer_model = 1'b0;
+      foreach (deferred_records[i]) check_record(deferred_records[i].item);
+      $display("  race: %0d commands, %0d applied, %0d cancelled by the restart", race_log.size(),
+               applied.size(), cancelled.size());
+      deferred_tags.delete();
+      deferred_records.delete();
+    endtask
+
+    // a command stream from a few hundred cycles before a restart marker to a few hundred after
+    task race_window(int channels[$], int probes[$], int idle_channel, int round);
+      int restarts_before;
+      int ok_before;
+      int refused_after;
+      int near_restart;
+      longint unsigned before_marker;
+      settle();
+      race_log.delete();
+      defer_model = 1'b1;
+      race_epoch_on = 1'b1;
+      race_epoch_next = next_block * 512 + 100 + 50 * round;
+      race_epoch_period = 512;
+      race_stop = 1'b0;
+      race_probe = 1'b0;
+      restarts_before = restart_events_seen;
+      fork
+        race_commands(channels, probes, idle_channel);
+      join_none
+      repeat (20 + 7 * round) @(negedge clk);
+      run_blocks(1 + round % 2);
+      case (round % 4)
+        0: ;  // the marker queues behind the last block's visits
+        1: settle();  // the marker reaches an idle engine
+        2: lose_block();  // the block being filled is lost first
+        default: repeat (100 + 40 * round) @(negedge clk);  // the marker arrives mid-visit
+      endcase
+      before_marker = last_block;
+      present(BlockRestart, 0);
+      // the marker is handled once the last block's visits are done
+      while (block_index != BlockIndexWidth'(before_marker) &&
+             restart_events_seen == restarts_before)
+        @(negedge clk);
+      race_probe = 1'b1;
+      while (restart_events_seen == restarts_before) @(negedge clk);
+      repeat (300) @(negedge clk);
+      race_stop = 1'b1;
+      wait fork;
+      race_probe = 1'b0;
+      settle();
+
+      // the stream must have straddled the restart
+      ok_before = 0;
+      refused_after = 0;
+      near_restart = 0;
+      foreach (race_log[k]) begin
+        if (race_log[k].ok && race_log[k].response_cycle < restart_event_cycle) ok_before++;
+        if (!race_log[k].ok && race_log[k].fire_cycle > restart_event_cycle) refused_after++;
+        if (race_log[k].fire_cycle + 200 > restart_event_cycle &&
+            race_log[k].fire_cycle < restart_event_cycle + 200)
+          near_restart++;
+      end
+      if (ok_before == 0) fail("no raced command was accepted before the restart");
+      if (refused_after == 0) fail("no raced command was offered after the restart");
+      if (near_restart < 20) begin
+        fail($sformatf("only %0d commands within 200 cycles of the restart", near_restart));
+      end
+      replay_race();
+      check_status();
+    endtask
+
+    // host commands offered back to back while the correlator handles front-end restarts
+    task test_restart_command_race();
+      int order[$];
+      int channels[$];
+      int probes[$];
+      int idle_channel;
+      race_serial = 0;
+      watchdog_limit = 3_000_000;
+      set_signal(0, ca_signal());
+      for (int round = 0; round < 6; round++) begin
+        // a different set of busy and probe channels each round
+        order.delete();
+        for (int j = 0; j < Channels; j++) order.push_back((round * 17 + 7 * j) % Channels);
+        channels = order[0:3+round%3];
+        probes = order[8:19];
+        idle_channel = order[Channels-1];
+        model.epoch_schedule(1'b1, 512 * (next_block + 2) + 37 + round, 512);
+        // at most eight commits can be pending
+        foreach (channels[k]) commit(random_commit(channels[k], next_block + 1, 0, 2));
+        run_blocks(2);
+        foreach (probes[k]) begin
+          commit(random_commit(probes[k], next_block + 1, 0, 2));
+          if (k % 6 == 5) run_blocks(2);
+        end
+        run_blocks(2);
+        settle();
+        foreach (channels[k]) begin
+          if (!chan_enable[channels[k]]) fail($sformatf("channel %0d did not start", channels[k]));
+        end
+        foreach (probes[k]) begin
+          if (!chan_enable[probes[k]]) begin
+            fail($sformatf("probe channel %0d did not start", probes[k]));
+          end
+        end
+        race_window(channels, probes, idle_channel, round);
+        // the stopped channels refuse commands
+        command(channels[0], 32'h0000_1234, random_rate(1023, 1), next_block + 1);
+        command(probes[0], 32'h0000_5678, random_rate(1023, 1), next_block + 1);
+        run_blocks(2);
+      end
+      // new commits and commands after the last restart
+      model.epoch_schedule(1'b1, 512 * (next_block + 2) + 99, 700);
+      for (int k = 0; k < 6; k++) commit(random_commit(k * 10 + 2, next_block + 1, 0, 2));
+      run_blocks(3);
+      settle();
+      for (int k = 0; k < 6; k++) command(k * 10 + 2, rnd(), random_rate(1023, 1), next_block + 1);
+      run_blocks(4);
+    endtask
+
     // measurement epochs that fell behind catch up one block at a time
     task test_epoch_late();
       set_signal(0, ca_signal());
@@ -1085,6 +1376,7 @@
         18: test_stop();
         19: test_commit_late();
         20: test_core_reset();
+        21: test_restart_command_race();
         default: test_random(seed_value);
       endcase
     endtask
