@@ -565,8 +565,9 @@ task automatic test_record_latency();
   sync_lag = 8;
   read_block_index(done);
   // the second code epoch of every channel falls in one block, at offsets
-  // about 114 to 303; the measurement epoch follows them in that block
-  epoch_sample = 512 * (done_first + 40) + 40040 + 260;
+  // about 114 to 303; the measurement epoch sits on that block's first
+  // sample, the worst position, so every record of the block counts
+  epoch_sample = (512 * (done_first + 40) + 40040 + 260) & ~longint'(511);
   set_epochs(1'b1, epoch_sample, 40960 * 8);
   while (fe_samples() <= epoch_sample) fe_cycles(16);
   epoch_time = $realtime;
