@@ -279,9 +279,9 @@ package mgb_pkg;
 
   // Records
   typedef enum logic [7:0] {
-    RecDump    = 8'd1,
-    RecMeas    = 8'd2,
-    RecEvent   = 8'd3
+    RecDump  = 8'd1,
+    RecMeas  = 8'd2,
+    RecEvent = 8'd3
   } mgb_rec_type_e;
 
   typedef enum logic [1:0] {
@@ -291,16 +291,16 @@ package mgb_pkg;
   } mgb_ring_e;
 
   typedef enum logic [7:0] {
-    EvCommitApplied   = 8'd1,
-    EvCommitLate      = 8'd2,
-    EvCommitCancelled = 8'd3,
-    EvCommandApplied  = 8'd4,
-    EvCommandStale    = 8'd5,
+    EvCommitApplied    = 8'd1,
+    EvCommitLate       = 8'd2,
+    EvCommitCancelled  = 8'd3,
+    EvCommandApplied   = 8'd4,
+    EvCommandStale     = 8'd5,
     EvCommandCancelled = 8'd6,
-    EvBlockLost       = 8'd7,
-    EvChannelError    = 8'd8,
-    EvFrontEndRestart = 8'd9,
-    EvEpochCancelled  = 8'd10
+    EvBlockLost        = 8'd7,
+    EvChannelError     = 8'd8,
+    EvFrontEndRestart  = 8'd9,
+    EvEpochCancelled   = 8'd10
   } mgb_event_e;
 
   // Dump flags
@@ -327,14 +327,14 @@ package mgb_pkg;
   } mgb_rec_header_t;
 
   typedef struct packed {
-    logic [63:0]                 beat7;
-    logic [63:0]                 beat6;
-    logic [63:0]                 beat5;
-    logic [63:0]                 beat4;
-    logic [63:0]                 beat3;
-    logic [63:0]                 beat2;
-    logic [63:0]                 beat1;
-    mgb_rec_header_t             header;
+    logic [63:0]     beat7;
+    logic [63:0]     beat6;
+    logic [63:0]     beat5;
+    logic [63:0]     beat4;
+    logic [63:0]     beat3;
+    logic [63:0]     beat2;
+    logic [63:0]     beat1;
+    mgb_rec_header_t header;
   } mgb_record_t;
 
   typedef struct packed {
@@ -441,11 +441,11 @@ package mgb_pkg;
     rec.header.flags = flags;
     rec.header.generation = generation;
     rec.beat1 = epoch_index;
-    rec.beat2 = {sext_acc(taps[0].q)[31:0], sext_acc(taps[0].i)[31:0]};
-    rec.beat3 = {sext_acc(taps[1].q)[31:0], sext_acc(taps[1].i)[31:0]};
-    rec.beat4 = {sext_acc(taps[2].q)[31:0], sext_acc(taps[2].i)[31:0]};
-    rec.beat5 = {sext_acc(taps[3].q)[31:0], sext_acc(taps[3].i)[31:0]};
-    rec.beat6 = {sext_acc(taps[4].q)[31:0], sext_acc(taps[4].i)[31:0]};
+    rec.beat2 = {sext_acc(taps[0].q) [31:0], sext_acc(taps[0].i) [31:0]};
+    rec.beat3 = {sext_acc(taps[1].q) [31:0], sext_acc(taps[1].i) [31:0]};
+    rec.beat4 = {sext_acc(taps[2].q) [31:0], sext_acc(taps[2].i) [31:0]};
+    rec.beat5 = {sext_acc(taps[3].q) [31:0], sext_acc(taps[3].i) [31:0]};
+    rec.beat6 = {sext_acc(taps[4].q) [31:0], sext_acc(taps[4].i) [31:0]};
     rec.beat7 = {48'd0, period_index};
     return rec;
   endfunction
@@ -705,20 +705,20 @@ package mgb_pkg;
 
   // Code generator internals: one group leaving the phase pipeline
   typedef struct packed {
-    logic                                slot;
-    logic                                last;
-    logic [NumTaps-1:0][Lanes-1:0][3:0]  chip_select;
-    logic [NumTaps-1:0][Lanes-1:0]       subcarrier;
-    logic [3:0]                          need;
-    logic [3:0]                          advance;
-    logic                                epoch;
-    logic [LaneWidth-1:0]                epoch_lane;
-    logic                                latch;
-    logic [CodeIndexWidth-1:0]           latch_index;
-    logic [CodeFracWidth-1:0]            latch_frac;
-    logic                                next_epoch;
-    logic [CodeIndexWidth-1:0]           next_index;
-    logic [CodeFracWidth-1:0]            next_frac;
+    logic                               slot;
+    logic                               last;
+    logic [NumTaps-1:0][Lanes-1:0][3:0] chip_select;
+    logic [NumTaps-1:0][Lanes-1:0]      subcarrier;
+    logic [3:0]                         need;
+    logic [3:0]                         advance;
+    logic                               epoch;
+    logic [LaneWidth-1:0]               epoch_lane;
+    logic                               latch;
+    logic [CodeIndexWidth-1:0]          latch_index;
+    logic [CodeFracWidth-1:0]           latch_frac;
+    logic                               next_epoch;
+    logic [CodeIndexWidth-1:0]          next_index;
+    logic [CodeFracWidth-1:0]           next_frac;
   } mgb_cg_stage_t;
 
 endpackage

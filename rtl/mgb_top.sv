@@ -140,108 +140,108 @@ module mgb_top
       };
 
   // Front-end index from the timebase to the packer
-  logic [SampleIndexWidth-1:0] fe_index;
-  logic                        fe_accept;
+  logic             [SampleIndexWidth-1:0] fe_index;
+  logic                                    fe_accept;
 
   // Blocks: ingest to timebase to correlator
-  logic                        block_valid;
-  logic                        block_ready;
-  mgb_block_t                  block;
-  logic                        tag_valid;
-  logic                        tag_ready;
-  mgb_block_tag_t              tag;
+  logic                                    block_valid;
+  logic                                    block_ready;
+  mgb_block_t                              block;
+  logic                                    tag_valid;
+  logic                                    tag_ready;
+  mgb_block_tag_t                          tag;
 
   // Ring port and slot release
-  logic                        ring_req_valid;
-  logic                        ring_req_ready;
-  mgb_ring_req_t               ring_req;
-  logic                        ring_rsp_valid;
-  mgb_ring_rsp_t               ring_rsp;
-  logic                        release_valid;
-  logic [       SlotWidth-1:0] release_slot;
+  logic                                    ring_req_valid;
+  logic                                    ring_req_ready;
+  mgb_ring_req_t                           ring_req;
+  logic                                    ring_rsp_valid;
+  mgb_ring_rsp_t                           ring_rsp;
+  logic                                    release_valid;
+  logic             [       SlotWidth-1:0] release_slot;
 
   // Word stream for the acquisition engine
-  logic                        word_valid;
-  mgb_word_t                   word;
+  logic                                    word_valid;
+  mgb_word_t                               word;
 
   // Ingest status
-  logic                        fifo_drop;
-  logic                        block_lost;
-  logic                        slot_busy;
-  logic                        fe_restart;
-  logic                        fe_running;
-  logic [SampleIndexWidth-1:0] sample_index;
+  logic                                    fifo_drop;
+  logic                                    block_lost;
+  logic                                    slot_busy;
+  logic                                    fe_restart;
+  logic                                    fe_running;
+  logic             [SampleIndexWidth-1:0] sample_index;
 
   // Timebase control
-  logic                        pulse_valid;
-  logic                        pulse_ready;
-  mgb_pulse_cfg_t              pulse_cfg;
-  logic                        mark_valid;
-  mgb_mark_t                   mark;
-  logic                        epoch_load;
-  logic                        epoch_stop;
-  mgb_epoch_cfg_t              epoch_cfg;
-  logic                        epoch_enabled;
-  logic                        epoch_cancelled;
+  logic                                    pulse_valid;
+  logic                                    pulse_ready;
+  mgb_pulse_cfg_t                          pulse_cfg;
+  logic                                    mark_valid;
+  mgb_mark_t                               mark;
+  logic                                    epoch_load;
+  logic                                    epoch_stop;
+  mgb_epoch_cfg_t                          epoch_cfg;
+  logic                                    epoch_enabled;
+  logic                                    epoch_cancelled;
 
   // Code generator
-  mgb_signal_t      [NumSignals-1:0] signals;
-  logic                              cg_load_valid;
-  logic                              cg_load_ready;
-  mgb_cg_load_t                      cg_load;
-  logic                              cg_group_valid;
-  logic                              cg_group_ready;
-  mgb_cg_group_t                     cg_group;
-  logic                              cg_store_valid;
-  logic             [ChannelWidth-1:0] cg_store_channel;
-  mgb_code_ctx_t                     cg_store;
-  logic                              cm_req_valid;
-  logic                              cm_req_ready;
-  mgb_cm_host_req_t                  cm_req;
-  logic                              cm_rsp_valid;
-  mgb_cm_host_rsp_t                  cm_rsp;
-  logic                              cm_acq_req_ready;
-  logic                              cm_acq_rsp_valid;
-  mgb_cm_acq_rsp_t                   cm_acq_rsp;
+  mgb_signal_t      [      NumSignals-1:0] signals;
+  logic                                    cg_load_valid;
+  logic                                    cg_load_ready;
+  mgb_cg_load_t                            cg_load;
+  logic                                    cg_group_valid;
+  logic                                    cg_group_ready;
+  mgb_cg_group_t                           cg_group;
+  logic                                    cg_store_valid;
+  logic             [    ChannelWidth-1:0] cg_store_channel;
+  mgb_code_ctx_t                           cg_store;
+  logic                                    cm_req_valid;
+  logic                                    cm_req_ready;
+  mgb_cm_host_req_t                        cm_req;
+  logic                                    cm_rsp_valid;
+  mgb_cm_host_rsp_t                        cm_rsp;
+  logic                                    cm_acq_req_ready;
+  logic                                    cm_acq_rsp_valid;
+  mgb_cm_acq_rsp_t                         cm_acq_rsp;
 
   // Host requests to the correlator
-  logic                              commit_req_valid;
-  logic                              commit_req_ready;
-  mgb_commit_req_t                   commit_req;
-  logic                              commit_rsp_valid;
-  mgb_commit_rsp_t                   commit_rsp;
-  logic                              cmd_req_valid;
-  logic                              cmd_req_ready;
-  mgb_cmd_req_t                      cmd_req;
-  logic                              cmd_rsp_valid;
-  mgb_cmd_rsp_t                      cmd_rsp;
-  logic                              corr_stop;
-  logic                              corr_stopped;
-  logic                              corr_busy;
-  logic             [NumChannels-1:0] chan_error_clear;
-  mgb_chan_status_t [NumChannels-1:0] chan_status;
-  logic             [NumChannels-1:0] chan_enable;
-  logic             [NumChannels-1:0] chan_error;
-  logic             [ NumCommits-1:0] commit_used;
-  logic             [BlockIndexWidth-1:0] block_index;
-  logic                              chan_error_irq;
-  logic                              corr_block_lost;
+  logic                                    commit_req_valid;
+  logic                                    commit_req_ready;
+  mgb_commit_req_t                         commit_req;
+  logic                                    commit_rsp_valid;
+  mgb_commit_rsp_t                         commit_rsp;
+  logic                                    cmd_req_valid;
+  logic                                    cmd_req_ready;
+  mgb_cmd_req_t                            cmd_req;
+  logic                                    cmd_rsp_valid;
+  mgb_cmd_rsp_t                            cmd_rsp;
+  logic                                    corr_stop;
+  logic                                    corr_stopped;
+  logic                                    corr_busy;
+  logic             [     NumChannels-1:0] chan_error_clear;
+  mgb_chan_status_t [     NumChannels-1:0] chan_status;
+  logic             [     NumChannels-1:0] chan_enable;
+  logic             [     NumChannels-1:0] chan_error;
+  logic             [      NumCommits-1:0] commit_used;
+  logic             [ BlockIndexWidth-1:0] block_index;
+  logic                                    chan_error_irq;
+  logic                                    corr_block_lost;
 
   // Records
-  logic                              rec_valid;
-  mgb_rec_item_t                     rec;
-  mgb_ring_cfg_t    [  NumRings-1:0] ring_cfg;
-  mgb_ring_status_t [  NumRings-1:0] ring_status;
-  logic             [  NumRings-1:0] ring_drops_clear;
-  logic             [  NumRings-1:0] ring_advance;
-  logic             [  NumRings-1:0] ring_halt;
-  logic                              record_drop;
-  logic                              queue_drop;
-  logic                              rec_idle;
+  logic                                    rec_valid;
+  mgb_rec_item_t                           rec;
+  mgb_ring_cfg_t    [        NumRings-1:0] ring_cfg;
+  mgb_ring_status_t [        NumRings-1:0] ring_status;
+  logic             [        NumRings-1:0] ring_drops_clear;
+  logic             [        NumRings-1:0] ring_advance;
+  logic             [        NumRings-1:0] ring_halt;
+  logic                                    record_drop;
+  logic                                    queue_drop;
+  logic                                    rec_idle;
 
   // Loop engine return path, idle until the loop engine is fitted
-  logic                              loop_cmd_valid;
-  mgb_loop_cmd_t                     loop_cmd;
+  logic                                    loop_cmd_valid;
+  mgb_loop_cmd_t                           loop_cmd;
   assign loop_cmd_valid = 1'b0;
   assign loop_cmd = '0;
 

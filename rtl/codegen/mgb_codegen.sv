@@ -2,11 +2,11 @@
 // phase at the measurement latch, for one correlator visit at a time
 //
 // A visit is loaded into one of two slots while the other streams, and a
-// short setup forms the rate multiples, the LFSR init sequences and the
-// restored window. Two LFSRs (or the code memory) append eight chips per
-// cycle to a 64-chip window whenever it has room, and the code NCO takes
-// zero to eight chips from it per group, so a restored visit streams right
-// behind the previous one.
+// short setup forms the rate multiples, the LFSR feedback masks and init
+// sequences, and the restored window. Two LFSRs (or the code memory) append
+// eight chips per cycle to a 64-chip window whenever it has room, and the
+// code NCO takes zero to eight chips from it per group, so a restored visit
+// streams right behind the previous one.
 //
 // Code context fields owned here:
 //   window       chips from the one behind the prompt of sample 0 onwards,
@@ -59,8 +59,9 @@ module mgb_codegen #(
   localparam int unsigned WindowWidth = 64;
   localparam int unsigned FillWidth = 7;
   localparam int unsigned SmallCountWidth = 4;
-  localparam int unsigned SetupChain = 4;
-  localparam logic [2:0] LastSetupStep = 3'd4;
+  localparam int unsigned SetupChain = 2;
+  localparam int unsigned SetupChunks = (Steps + SetupChain - 2) / SetupChain;
+  localparam logic [2:0] LastSetupStep = 3'(2 + SetupChunks);
   localparam int unsigned RelWidth = CodeIndexWidth - 8;
   localparam logic [FillWidth-1:0] RoomLimit = FillWidth'(WindowWidth - Steps);
 
@@ -79,6 +80,8 @@ module mgb_codegen #(
     logic [LfsrCountWidth-1:0]           reload;
     logic [LfsrWidth-1:0]                state;
     logic [LfsrCountWidth-1:0]           count;
+    logic [LfsrCountWidth-1:0]           remaining;
+    logic [Steps-1:0][LfsrWidth-1:0]     masks;
     logic [Steps-1:0][LfsrWidth-1:0]     init_states;
     logic [Steps:0][SmallCountWidth-1:0] init_counts;
   } register_t;
@@ -129,8 +132,10 @@ module mgb_codegen #(
 
   // Slots
   slot_state_e [Slots-1:0] slot_state_q;
-  load_t [Slots-1:0] raw_q;
-  mgb_signal_t [Slots-1:0] signal_q;
+  load_t raw_q;
+  mgb_signal_t signal_q;
+  slot_t build_q;
+  mgb_cg_visit_t build_visit_q;
   slot_t [Slots-1:0] slot_q;
   mgb_cg_visit_t [Slots-1:0] visit_q;
   logic load_slot_q;
@@ -152,6 +157,14 @@ module mgb_codegen #(
   logic active_q;
   logic active_slot_q;
   logic next_slot_q;
+  logic active_d;
+  logic active_slot_d;
+  logic next_slot_d;
+  logic [Slots-1:0] mem_active_q;
+  logic mem_slot_q;
+  logic active_mem_code_q;
+  logic active_boc_odd_q;
+  logic [CodeIndexWidth-1:0] active_length_less_q;
   logic [WindowWidth-1:0] window_q;
   logic [FillWidth-1:0] fill_q;
   logic [CodeIndexWidth-1:0] position_q;
@@ -197,12 +210,14 @@ module mgb_codegen #(
 
   always_ff @(posedge clk_i) begin
     if (load_accept) begin
-      raw_q[load_slot_q] <= load_i;
-      signal_q[load_slot_q] <= signals_i[load_i.cfg.signal];
+      raw_q <= load_i;
+      signal_q <= signals_i[load_i.cfg.signal];
     end
   end
 
-  // Setup, four steps on the slot just loaded
+  // Setup of the slot just loaded
+  // The steps run on their own register and the result is written to the
+  // slot once, so no step reads through the slot select.
   load_t setup_raw;
   mgb_signal_t setup_signal;
   slot_t setup_slot;
@@ -210,10 +225,10 @@ module mgb_codegen #(
   slot_t setup_slot_d;
   mgb_cg_visit_t setup_visit_d;
 
-  assign setup_raw = raw_q[setup_slot_q];
-  assign setup_signal = signal_q[setup_slot_q];
-  assign setup_slot = slot_q[setup_slot_q];
-  assign setup_visit = visit_q[setup_slot_q];
+  assign setup_raw = raw_q;
+  assign setup_signal = signal_q;
+  assign setup_slot = build_q;
+  assign setup_visit = build_visit_q;
 
   always_comb begin
     logic [CodeRateWidth+3:0] rate;
@@ -221,8 +236,12 @@ module mgb_codegen #(
     logic [CodeIndexWidth-1:0] index;
     logic [LfsrLengthWidth-1:0] width;
     logic hit;
+    logic [LfsrWidth-1:0] chain_state;
+    logic [LfsrWidth-1:0] chain_mask;
     width = '0;
     hit = 1'b0;
+    chain_state = '0;
+    chain_mask = '0;
     setup_slot_d = setup_slot;
     setup_visit_d = setup_visit;
     rate = (CodeRateWidth + 4)'(setup_raw.ctx.code_rate);
@@ -299,29 +318,44 @@ module mgb_codegen #(
           setup_slot_d.lfsr[r].init_states[0] =
               left_justify(setup_slot.lfsr[r].init_states[0], width);
           setup_slot_d.lfsr[r].insert = left_justify(LfsrWidth'(1), width);
-          setup_slot_d.lfsr[r].init_counts[0] = '0;
-          for (int m = 0; m < Steps; m++) begin
-            hit = (setup_slot.lfsr[r].reload ==
-                   LfsrCountWidth'(setup_slot_d.lfsr[r].init_counts[m]) + 1'b1);
-            setup_slot_d.lfsr[r].init_counts[m+1] =
-                hit ? '0 : setup_slot_d.lfsr[r].init_counts[m] + 1'b1;
+          setup_slot_d.lfsr[r].masks[0] = setup_slot_d.lfsr[r].taps;
+          setup_slot_d.lfsr[r].remaining = setup_slot.lfsr[r].reload - setup_slot.lfsr[r].count;
+          // The count m steps after a reload is m modulo the reload
+          // count, taken from a table because only counts up to Steps matter.
+          for (int m = 0; m <= Steps; m++) begin
+            setup_slot_d.lfsr[r].init_counts[m] = SmallCountWidth'(m);
+            for (int count = 1; count <= Steps; count++) begin
+              if (setup_slot.lfsr[r].reload == LfsrCountWidth'(count)) begin
+                setup_slot_d.lfsr[r].init_counts[m] = SmallCountWidth'(m % count);
+              end
+            end
           end
         end
       end
-      3'd3, 3'd4: begin
-        // Four init-sequence steps per setup cycle
+      3'd3, 3'd4, 3'd5, 3'd6: begin
+        // Init sequence and feedback masks, SetupChain steps per cycle
+        // Each cycle starts its chain from the register, so no path runs
+        // through the steps of the other cycles.
         for (int r = 0; r < Registers; r++) begin
-          for (int m = 0; m < Steps - 1; m++) begin
-            if ((m >= SetupChain * (32'(setup_step_q) - 3)) &&
-                (m < SetupChain * (32'(setup_step_q) - 2))) begin
-              hit = (setup_slot.lfsr[r].reload ==
-                     LfsrCountWidth'(setup_slot.lfsr[r].init_counts[m]) + 1'b1);
-              setup_slot_d.lfsr[r].init_states[m+1] = hit ? setup_slot.lfsr[r].init_states[0] :
-                  lfsr_step(
-                setup_slot_d.lfsr[r].init_states[m],
-                setup_slot.lfsr[r].taps,
-                setup_slot.lfsr[r].insert
-              );
+          for (int chunk = 0; chunk < SetupChunks; chunk++) begin
+            chain_state = setup_slot.lfsr[r].init_states[chunk*SetupChain];
+            chain_mask  = setup_slot.lfsr[r].masks[chunk*SetupChain];
+            for (int m = chunk * SetupChain; m < (chunk + 1) * SetupChain; m++) begin
+              if (m < Steps - 1) begin
+                hit = (setup_slot.lfsr[r].reload ==
+                       LfsrCountWidth'(setup_slot.lfsr[r].init_counts[m]) + 1'b1);
+                chain_state = hit ? setup_slot.lfsr[r].init_states[0] :
+                    lfsr_step(chain_state, setup_slot.lfsr[r].taps, setup_slot.lfsr[r].insert);
+                // The mask of step m+2 is the transposed step of the mask of
+                // step m+1, so feedback bit m+2 is a parity of the state at
+                // the start of the chunk.
+                chain_mask = (chain_mask >> 1) ^ (setup_slot.lfsr[r].taps &
+                    {LfsrWidth{^(chain_mask & setup_slot.lfsr[r].insert)}});
+                if (32'(setup_step_q) == chunk + 3) begin
+                  setup_slot_d.lfsr[r].init_states[m+1] = chain_state;
+                  setup_slot_d.lfsr[r].masks[m+1] = chain_mask;
+                end
+              end
             end
           end
         end
@@ -332,6 +366,10 @@ module mgb_codegen #(
 
   always_ff @(posedge clk_i) begin
     if (setup_step_q != '0) begin
+      build_q <= setup_slot_d;
+      build_visit_q <= setup_visit_d;
+    end
+    if (setup_step_q == LastSetupStep) begin
       slot_q[setup_slot_q]  <= setup_slot_d;
       visit_q[setup_slot_q] <= setup_visit_d;
     end
@@ -431,10 +469,27 @@ module mgb_codegen #(
     activate = slot_prepared[next_slot_q] && (!active_q || issue_last);
   end
 
+  // Slot decode for the code memory, registered from the next state
+  assign active_d = activate || (active_q && !issue_last);
+  assign active_slot_d = activate ? activate_slot : active_slot_q;
+  assign next_slot_d = activate ? !activate_slot : next_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_active_q <= '0;
+      mem_slot_q   <= 1'b0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        mem_active_q[s] <= active_d && (active_slot_d == 1'(s));
+      end
+      mem_slot_q <= active_d ? active_slot_d : next_slot_d;
+    end
+  end
+
   // Chip generator
   assign generate_chunk = active_q && !issue_last &&
       ((fill_q + (chunk_valid_q ? FillWidth'(Steps) : '0)) <= RoomLimit) &&
-      (!slot_q[active_slot_q].mem_code || memory_ready);
+      (!active_mem_code_q || memory_ready);
 
   always_comb begin
     for (int j = 1; j <= Steps; j++) begin
@@ -449,21 +504,22 @@ module mgb_codegen #(
         .Steps          (Steps),
         .SmallCountWidth(SmallCountWidth)
     ) u_lfsr (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .load_i       (activate),
-        .load_state_i (slot_q[activate_slot].lfsr[r].state),
-        .load_count_i (slot_q[activate_slot].lfsr[r].count),
-        .step_i       (generate_chunk),
-        .taps_i       (slot_q[active_slot_q].lfsr[r].taps),
-        .insert_i     (slot_q[active_slot_q].lfsr[r].insert),
-        .reload_i     (slot_q[active_slot_q].lfsr[r].reload),
-        .init_states_i(slot_q[active_slot_q].lfsr[r].init_states),
-        .init_counts_i(slot_q[active_slot_q].lfsr[r].init_counts),
-        .period_end_i (period_end),
-        .chips_o      (lfsr_chips[r]),
-        .state_o      (lfsr_state[r]),
-        .count_o      (lfsr_count[r])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .load_i            (activate),
+        .load_state_i      (slot_q[activate_slot].lfsr[r].state),
+        .load_count_i      (slot_q[activate_slot].lfsr[r].count),
+        .load_remaining_i  (slot_q[activate_slot].lfsr[r].remaining),
+        .load_insert_i     (slot_q[activate_slot].lfsr[r].insert),
+        .load_reload_i     (slot_q[activate_slot].lfsr[r].reload),
+        .load_masks_i      (slot_q[activate_slot].lfsr[r].masks),
+        .load_init_states_i(slot_q[activate_slot].lfsr[r].init_states),
+        .load_init_counts_i(slot_q[activate_slot].lfsr[r].init_counts),
+        .step_i            (generate_chunk),
+        .period_end_i      (period_end),
+        .chips_o           (lfsr_chips[r]),
+        .state_o           (lfsr_state[r]),
+        .count_o           (lfsr_count[r])
     );
   end
 
@@ -476,8 +532,8 @@ module mgb_codegen #(
       end else begin
         parity = distance_q[0] ^ j[0];
       end
-      chips[j] = (slot_q[active_slot_q].mem_code ? memory_chips[j] : lfsr_chips[0][j] ^ lfsr_chips[1][j]) ^
-          (slot_q[active_slot_q].boc_odd & parity);
+      chips[j] = (active_mem_code_q ? memory_chips[j] : lfsr_chips[0][j] ^ lfsr_chips[1][j]) ^
+          (active_boc_odd_q & parity);
     end
   end
 
@@ -486,6 +542,9 @@ module mgb_codegen #(
       active_q <= 1'b0;
       active_slot_q <= 1'b0;
       next_slot_q <= 1'b0;
+      active_mem_code_q <= 1'b0;
+      active_boc_odd_q <= 1'b0;
+      active_length_less_q <= '0;
       window_q <= '0;
       fill_q <= '0;
       position_q <= '0;
@@ -498,7 +557,7 @@ module mgb_codegen #(
         chunk_q <= chips;
         if (distance_q <= CodeIndexWidth'(Steps)) begin
           position_q <= CodeIndexWidth'(Steps) - distance_q;
-          distance_q <= slot_q[active_slot_q].length_less + distance_q;
+          distance_q <= active_length_less_q + distance_q;
         end else begin
           position_q <= position_q + CodeIndexWidth'(Steps);
           distance_q <= distance_q - CodeIndexWidth'(Steps);
@@ -513,6 +572,9 @@ module mgb_codegen #(
         active_q <= 1'b1;
         active_slot_q <= activate_slot;
         next_slot_q <= !activate_slot;
+        active_mem_code_q <= slot_q[activate_slot].mem_code;
+        active_boc_odd_q <= slot_q[activate_slot].boc_odd;
+        active_length_less_q <= slot_q[activate_slot].length_less;
         window_q <= slot_q[activate_slot].window;
         fill_q <= slot_q[activate_slot].fill;
         position_q <= slot_q[activate_slot].position;
@@ -528,7 +590,7 @@ module mgb_codegen #(
       fetch[s] = slot_prepared[s] && slot_q[s].mem_code;
       fetch_base[s] = slot_q[s].mem_base;
       fetch_last_word[s] = slot_q[s].last_word;
-      fetch_position[s] = (active_q && (active_slot_q == 1'(s))) ? position_q : slot_q[s].position;
+      fetch_position[s] = mem_active_q[s] ? position_q : slot_q[s].position;
     end
   end
 
@@ -547,7 +609,7 @@ module mgb_codegen #(
       .base_i             (fetch_base),
       .last_word_i        (fetch_last_word),
       .position_i         (fetch_position),
-      .active_slot_i      (active_q ? active_slot_q : next_slot_q),
+      .active_slot_i      (mem_slot_q),
       .distance_i         (distance_q),
       .chips_o            (memory_chips),
       .chips_ready_o      (memory_ready),
@@ -641,6 +703,12 @@ module mgb_codegen #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       group_valid_o && group_ready_i && group_o.last |=> store_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) activate |-> !(active_q && !issue_last));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_slot_q == (active_q ? active_slot_q : next_slot_q));
+  for (genvar s = 0; s < Slots; s++) begin : gen_mem_active_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mem_active_q[s] == (active_q && (active_slot_q == 1'(s))));
+  end
 `endif
 
 endmodule

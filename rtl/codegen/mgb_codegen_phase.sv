@@ -31,6 +31,10 @@ module mgb_codegen_phase #(
   logic s0_slot_q;
   logic [GroupWidth-1:0] s0_group_q;
   logic [CodeFracWidth-1:0] s0_frac_q;
+  logic [Lanes-1:0][CodeRateWidth+3:0] s0_multiple_q;
+  logic s0_latch_on_q;
+  logic [BlockOffsetWidth-1:0] s0_latch_offset_q;
+  logic s0_start;
   logic s0_advance;
   logic s0_last;
   logic [Lanes-1:0][SumWidth-1:0] lane_sum;
@@ -67,13 +71,13 @@ module mgb_codegen_phase #(
   // Lane fractions
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
-      lane_sum[i] = SumWidth'(s0_frac_q) + SumWidth'(visit_i[s0_slot_q].multiple[i]);
+      lane_sum[i] = SumWidth'(s0_frac_q) + SumWidth'(s0_multiple_q[i]);
     end
   end
 
-  assign s0_latch = visit_i[s0_slot_q].latch &&
-      (s0_group_q == visit_i[s0_slot_q].latch_offset[BlockOffsetWidth-1:LaneWidth]);
-  assign s0_latch_lane = visit_i[s0_slot_q].latch_offset[LaneWidth-1:0];
+  assign s0_latch = s0_latch_on_q &&
+      (s0_group_q == s0_latch_offset_q[BlockOffsetWidth-1:LaneWidth]);
+  assign s0_latch_lane = s0_latch_offset_q[LaneWidth-1:0];
 
   always_comb begin
     s0_latch_frac = s0_frac_q;
@@ -84,13 +88,29 @@ module mgb_codegen_phase #(
     end
   end
 
+  // The visit constants of the first stage are copied when its slot starts,
+  // so the lane adds do not go through the slot select.
+  assign s0_start = !(s0_valid_q && !s0_last && s0_advance) && start_ready_o && start_valid_i;
+
+  always_ff @(posedge clk_i) begin
+    if (s0_start) begin
+      s0_multiple_q <= visit_i[start_slot_i].multiple;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
-      s0_slot_q  <= 1'b0;
+      s0_slot_q <= 1'b0;
       s0_group_q <= '0;
-      s0_frac_q  <= '0;
+      s0_frac_q <= '0;
+      s0_latch_on_q <= 1'b0;
+      s0_latch_offset_q <= '0;
     end else begin
+      if (s0_start) begin
+        s0_latch_on_q <= visit_i[start_slot_i].latch;
+        s0_latch_offset_q <= visit_i[start_slot_i].latch_offset;
+      end
       if (s0_valid_q && !s0_last && s0_advance) begin
         s0_group_q <= s0_group_q + 1'b1;
         s0_frac_q  <= lane_sum[Lanes-1][CodeFracWidth-1:0];

@@ -138,11 +138,18 @@ module mgb_corr_sched
     return result;
   endfunction
 
-  function automatic lane_step_t rate_multiple(input logic [CarrierRateWidth-1:0] rate,
-                                               input int unsigned lane);
-    lane_step_t one;
-    one = LaneStepWidth'(signed'(rate));
-    return lane_step_t'(one * signed'(LaneStepWidth'(lane)));
+  // Sum of two lane steps as a 32-bit add and an upper part selected by its
+  // carry, because the flow builds ripple-carry adders
+  localparam int unsigned StepLowWidth = 32;
+
+  function automatic lane_step_t step_add(input lane_step_t a, input lane_step_t b);
+    logic [StepLowWidth:0] low;
+    logic [LaneStepWidth-StepLowWidth-1:0] high;
+    logic [LaneStepWidth-StepLowWidth-1:0] high_carry;
+    low = {1'b0, a[StepLowWidth-1:0]} + {1'b0, b[StepLowWidth-1:0]};
+    high = a[LaneStepWidth-1:StepLowWidth] + b[LaneStepWidth-1:StepLowWidth];
+    high_carry = high + 1'b1;
+    return {low[StepLowWidth] ? high_carry : high, low[StepLowWidth-1:0]};
   endfunction
 
   state_e state_q, state_d;
@@ -458,11 +465,17 @@ module mgb_corr_sched
   end
 
   // Visit staging
+  lane_step_t rate_one;
+  lane_step_t rate_triple_q;
+
+  assign rate_one = LaneStepWidth'(signed'(visit_q.carrier_rate));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       visit_q <= '0;
       load_q <= '0;
       load_pending_q <= 1'b0;
+      rate_triple_q <= '0;
     end else begin
       if (cg_load_valid_o && cg_load_ready_i) begin
         load_pending_q <= 1'b0;
@@ -548,11 +561,22 @@ module mgb_corr_sched
       end
 
       // Rate multiples and the code generator load
+      // Three times the rate is formed one state ahead, so every multiple
+      // takes one add at most.
       if (state_q == StApply3) begin
-        for (int unsigned lane = 0; lane < Lanes; lane++) begin
-          visit_q.lane_step[lane] <= rate_multiple(visit_q.carrier_rate, lane);
-        end
+        rate_triple_q  <= step_add(rate_one, rate_one <<< 1);
         load_pending_q <= visit_q.stream;
+      end
+
+      if (state_q == StNextPick) begin
+        visit_q.lane_step[0] <= '0;
+        visit_q.lane_step[1] <= rate_one;
+        visit_q.lane_step[2] <= rate_one <<< 1;
+        visit_q.lane_step[3] <= rate_triple_q;
+        visit_q.lane_step[4] <= rate_one <<< 2;
+        visit_q.lane_step[5] <= step_add(rate_one, rate_one <<< 2);
+        visit_q.lane_step[6] <= rate_triple_q <<< 1;
+        visit_q.lane_step[7] <= step_add(rate_triple_q, rate_one <<< 2);
       end
 
       if (state_q == StNextSelect) begin
@@ -800,6 +824,13 @@ module mgb_corr_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    block_fire && order_seen_q && block_i.blk.kind != BlockRestart
                    |-> block_i.blk.block == order_last_q + 1'b1);
+
+  // Lane steps are the multiples of the visit's carrier rate
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_step_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_fire |-> visit_q.lane_step[lane] ==
+        lane_step_t'(rate_one * signed'(LaneStepWidth'(lane))));
+  end
 `endif
 
 endmodule

@@ -236,6 +236,7 @@ module mgb_ingest #(
   logic [           Slots-1:0] busy_q;
 
   logic [ BlockIndexWidth-1:0] word_block;
+  logic [ BlockIndexWidth-1:0] word_block_next;
   logic [WordInBlockWidth-1:0] word_in_block;
   logic [       SlotWidth-1:0] word_slot;
   logic [ BlockIndexWidth-1:0] fill_block;
@@ -254,6 +255,18 @@ module mgb_ingest #(
   assign fill_open     = fill_word != '0;
   assign in_order      = in_word_q.index == next_word_q;
   assign fe_restart    = in_restart_q && restart_seen_q;
+
+  // Next block as two halves of at most 32 bits, the upper one selected by
+  // the carry of the lower one
+  localparam int unsigned BlockLowWidth = 32;
+  logic [BlockLowWidth:0] word_block_low_next;
+  logic [BlockIndexWidth-BlockLowWidth-1:0] word_block_high_next;
+
+  assign word_block_low_next = {1'b0, word_block[BlockLowWidth-1:0]} + 1'b1;
+  assign word_block_high_next = word_block_low_next[BlockLowWidth] ?
+      word_block[BlockIndexWidth-1:BlockLowWidth] + 1'b1 :
+      word_block[BlockIndexWidth-1:BlockLowWidth];
+  assign word_block_next = {word_block_high_next, word_block_low_next[BlockLowWidth-1:0]};
 
   // Word decision
   logic            release_fire;
@@ -363,7 +376,7 @@ module mgb_ingest #(
         next_block_q <= BlockIndexWidth'(1);
       end else if (in_valid_q) begin
         next_word_q  <= in_word_q.index + 1'b1;
-        next_block_q <= word_block + 1'b1;
+        next_block_q <= word_block_next;
         if (sync) begin
           synced_q <= 1'b1;
         end
@@ -390,6 +403,7 @@ module mgb_ingest #(
   logic                                  push_valid_q;
   mgb_block_kind_e                       push_kind_q;
   logic            [BlockIndexWidth-1:0] push_block_q;
+  logic            [BlockIndexWidth-1:0] push_block_next_q;
   logic                                  push_through_q;
   logic            [      SlotWidth-1:0] push_slot_q;
   logic                                  push_lose_q;
@@ -399,27 +413,29 @@ module mgb_ingest #(
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      we_q           <= 1'b0;
-      push_valid_q   <= 1'b0;
-      push_kind_q    <= BlockLost;
-      push_block_q   <= '0;
-      push_through_q <= 1'b0;
-      push_slot_q    <= '0;
-      push_lose_q    <= 1'b0;
-      sync_q         <= 1'b0;
-      slot_busy_q    <= 1'b0;
-      fe_restart_q   <= 1'b0;
+      we_q              <= 1'b0;
+      push_valid_q      <= 1'b0;
+      push_kind_q       <= BlockLost;
+      push_block_q      <= '0;
+      push_block_next_q <= '0;
+      push_through_q    <= 1'b0;
+      push_slot_q       <= '0;
+      push_lose_q       <= 1'b0;
+      sync_q            <= 1'b0;
+      slot_busy_q       <= 1'b0;
+      fe_restart_q      <= 1'b0;
     end else begin
-      we_q           <= write;
-      push_valid_q   <= push_valid;
-      push_kind_q    <= push_kind;
-      push_block_q   <= word_block;
-      push_through_q <= push_through;
-      push_slot_q    <= word_slot;
-      push_lose_q    <= push_lose;
-      sync_q         <= sync;
-      slot_busy_q    <= slot_busy;
-      fe_restart_q   <= fe_restart;
+      we_q              <= write;
+      push_valid_q      <= push_valid;
+      push_kind_q       <= push_kind;
+      push_block_q      <= word_block;
+      push_block_next_q <= word_block_next;
+      push_through_q    <= push_through;
+      push_slot_q       <= word_slot;
+      push_lose_q       <= push_lose;
+      sync_q            <= sync;
+      slot_busy_q       <= slot_busy;
+      fe_restart_q      <= fe_restart;
     end
   end
 
@@ -472,20 +488,21 @@ module mgb_ingest #(
       .Slots  (Slots),
       .block_t(block_t)
   ) u_events (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .sync_valid_i  (sync_q),
-      .sync_block_i  (push_block_q),
-      .push_valid_i  (push_valid_q),
-      .push_kind_i   (push_kind_q),
-      .push_block_i  (push_block_q),
-      .push_through_i(push_through_q),
-      .push_slot_i   (push_slot_q),
-      .push_lose_i   (push_lose_q),
-      .block_valid_o (block_valid_o),
-      .block_ready_i (block_ready_i),
-      .block_o       (block_o),
-      .block_lost_o  (block_lost_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .sync_valid_i     (sync_q),
+      .sync_block_i     (push_block_q),
+      .push_valid_i     (push_valid_q),
+      .push_kind_i      (push_kind_q),
+      .push_block_i     (push_block_q),
+      .push_block_next_i(push_block_next_q),
+      .push_through_i   (push_through_q),
+      .push_slot_i      (push_slot_q),
+      .push_lose_i      (push_lose_q),
+      .block_valid_o    (block_valid_o),
+      .block_ready_i    (block_ready_i),
+      .block_o          (block_o),
+      .block_lost_o     (block_lost_o)
   );
 
   // Drop pulses

@@ -20,6 +20,7 @@ module mgb_ingest_events #(
     input  logic                                                    push_valid_i,
     input  mgb_pkg::mgb_block_kind_e                                push_kind_i,
     input  logic                     [mgb_pkg::BlockIndexWidth-1:0] push_block_i,
+    input  logic                     [mgb_pkg::BlockIndexWidth-1:0] push_block_next_i,
     input  logic                                                    push_through_i,
     input  logic                     [      mgb_pkg::SlotWidth-1:0] push_slot_i,
     input  logic                                                    push_lose_i,
@@ -114,20 +115,18 @@ module mgb_ingest_events #(
   end
 
   // Tail side
-  mgb_block_kind_e                       last_kind;
-  logic            [       PtrWidth-1:0] last_ptr;
-  logic                                  last_leaving;
-  logic            [BlockIndexWidth-1:0] push_block_next;
-  logic                                  merge;
-  logic                                  fold;
-  logic                                  fold_drop_run;
-  logic                                  append;
-  entry_t                                push_entry;
+  mgb_block_kind_e                last_kind;
+  logic            [PtrWidth-1:0] last_ptr;
+  logic                           last_leaving;
+  logic                           merge;
+  logic                           fold;
+  logic                           fold_drop_run;
+  logic                           append;
+  entry_t                         push_entry;
 
   assign last_ptr = ptr_dec(tail_ptr_q);
   assign last_kind = entries_q[last_ptr].kind;
   assign last_leaving = pop && count_q == CountWidth'(1);
-  assign push_block_next = push_block_i + 1'b1;
 
   assign merge = push_valid_i && push_kind_i == BlockLost && count_q != '0
       && last_kind == BlockLost && !last_leaving;
@@ -141,7 +140,7 @@ module mgb_ingest_events #(
     push_entry.kind  = push_kind_i;
     push_entry.lose  = push_lose_i;
     push_entry.slot  = push_slot_i;
-    push_entry.block = push_through_i ? push_block_next : push_block_i;
+    push_entry.block = push_through_i ? push_block_next_i : push_block_i;
   end
 
   // Queue state
@@ -227,6 +226,10 @@ module mgb_ingest_events #(
   assign block_lost_o  = lost_q;
 
 `ifndef SYNTHESIS
+  // The block after the pushed one comes precomputed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i |-> push_block_next_i == push_block_i + 1'b1);
+
   // Queue bound
   no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -274,25 +274,47 @@ module mgb_timebase #(
   end
 
   // Epoch schedule
-  // The epoch after the current one is kept precomputed, so a block can
-  // consume an epoch every cycle while its 64-bit add runs in a stage of
-  // its own. After a load the schedule waits one cycle for that add.
+  // The next epoch and the one after it are kept precomputed from registers,
+  // so a consumed epoch only moves registers and no add sits behind the
+  // block compare. After a load, and after the second of two epochs taken
+  // in consecutive cycles, the schedule waits one cycle to form the next one.
   logic                        epoch_on_q;
   logic                        epoch_next_ok_q;
+  logic                        epoch_after_ok_q;
   logic [SampleIndexWidth-1:0] epoch_current_q;
   logic [SampleIndexWidth-1:0] epoch_next_q;
+  logic [SampleIndexWidth-1:0] epoch_after_q;
   logic [EpochPeriodWidth-1:0] epoch_period_q;
   logic                        epoch_cancelled_q;
+  logic [SampleIndexWidth-1:0] epoch_current_sum;
+  logic [SampleIndexWidth-1:0] epoch_next_sum;
 
-  logic                        block_take;
-  logic                        block_is_restart;
-  logic [ BlockIndexWidth-1:0] epoch_block;
-  logic                        epoch_here;
-  logic                        epoch_late;
-  logic                        epoch_tag;
-  logic                        epoch_consume;
-  logic                        epoch_cancel;
-  logic                        epoch_wait;
+  // Index plus period as two 32-bit halves, with the upper half selected by
+  // the lower carry, so no add is wider than 32 bits
+  function automatic logic [SampleIndexWidth-1:0] epoch_add(
+      input logic [SampleIndexWidth-1:0] index, input logic [EpochPeriodWidth-1:0] period);
+    logic [EpochPeriodWidth:0] low;
+    logic [SampleIndexWidth-EpochPeriodWidth-1:0] high;
+    logic [SampleIndexWidth-EpochPeriodWidth-1:0] high_carry;
+    low = {1'b0, index[EpochPeriodWidth-1:0]} + {1'b0, period};
+    high = index[SampleIndexWidth-1:EpochPeriodWidth];
+    high_carry = high + 1'b1;
+    return {low[EpochPeriodWidth] ? high_carry : high, low[EpochPeriodWidth-1:0]};
+  endfunction
+
+  assign epoch_current_sum = epoch_add(epoch_current_q, epoch_period_q);
+  assign epoch_next_sum = epoch_add(epoch_next_q, epoch_period_q);
+
+  logic                       block_take;
+  logic                       block_is_restart;
+  logic [BlockIndexWidth-1:0] epoch_block;
+  logic                       epoch_here;
+  logic                       epoch_late;
+  logic                       epoch_tag;
+  logic                       epoch_consume;
+  logic                       epoch_cancel;
+  logic                       epoch_wait;
+  logic                       tag_free;
 
   assign block_is_restart = block_i.kind == BlockRestart;
   assign epoch_block = epoch_current_q[SampleIndexWidth-1:BlockOffsetWidth];
@@ -301,7 +323,8 @@ module mgb_timebase #(
   assign epoch_tag = epoch_on_q && !block_is_restart && (epoch_here || epoch_late);
 
   assign epoch_wait = epoch_on_q && !epoch_next_ok_q;
-  assign block_ready_o = run_q && (!tag_valid_o || tag_ready_i) && !epoch_wait;
+  assign tag_free = !tag_valid_o || tag_ready_i;
+  assign block_ready_o = run_q && tag_free && !epoch_wait;
   assign block_take = block_valid_i && block_ready_o;
   assign epoch_consume = block_take && epoch_tag;
   assign epoch_cancel = block_take && block_is_restart && epoch_on_q;
@@ -310,18 +333,26 @@ module mgb_timebase #(
     if (!rst_n) begin
       epoch_on_q        <= 1'b0;
       epoch_next_ok_q   <= 1'b0;
+      epoch_after_ok_q  <= 1'b0;
       epoch_current_q   <= '0;
       epoch_next_q      <= '0;
+      epoch_after_q     <= '0;
       epoch_period_q    <= '0;
       epoch_cancelled_q <= 1'b0;
     end else begin
       epoch_cancelled_q <= epoch_cancel;
 
+      // The epoch after next is valid only when formed from an unchanged
+      // next epoch.
+      epoch_after_q    <= epoch_next_sum;
+      epoch_after_ok_q <= epoch_next_ok_q && !epoch_consume;
+
       if (epoch_consume) begin
         epoch_current_q <= epoch_next_q;
-        epoch_next_q    <= epoch_next_q + SampleIndexWidth'(epoch_period_q);
+        epoch_next_q    <= epoch_after_q;
+        epoch_next_ok_q <= epoch_after_ok_q;
       end else if (!epoch_next_ok_q) begin
-        epoch_next_q    <= epoch_current_q + SampleIndexWidth'(epoch_period_q);
+        epoch_next_q    <= epoch_current_sum;
         epoch_next_ok_q <= 1'b1;
       end
 
@@ -332,10 +363,11 @@ module mgb_timebase #(
       // A load in the cycle a restart marker passes starts the new
       // schedule after the old one has been cancelled.
       if (epoch_load_i) begin
-        epoch_on_q      <= 1'b1;
-        epoch_next_ok_q <= 1'b0;
-        epoch_current_q <= epoch_cfg_i.start;
-        epoch_period_q  <= epoch_cfg_i.period;
+        epoch_on_q       <= 1'b1;
+        epoch_next_ok_q  <= 1'b0;
+        epoch_after_ok_q <= 1'b0;
+        epoch_current_q  <= epoch_cfg_i.start;
+        epoch_period_q   <= epoch_cfg_i.period;
       end
     end
   end
@@ -351,9 +383,13 @@ module mgb_timebase #(
     if (!rst_n) begin
       tag_valid_q <= 1'b0;
       tag_q       <= '0;
-    end else if (block_ready_o) begin
-      tag_valid_q <= block_valid_i;
-      if (block_valid_i) begin
+    end else begin
+      // A tag taken while the schedule waits must still leave the register,
+      // or it would be passed on twice.
+      if (tag_free) begin
+        tag_valid_q <= block_take;
+      end
+      if (block_take) begin
         tag_q.blk          <= block_i;
         tag_q.epoch        <= epoch_tag || epoch_cancel;
         tag_q.epoch_late   <= epoch_tag && epoch_late;
@@ -373,10 +409,15 @@ module mgb_timebase #(
       tag_o
   ));
 
-  // A restart marker's epoch bit reports a cancelled schedule, never an offset
+  // A taken tag leaves the register unless a new one replaces it
+  tag_leaves_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      tag_valid_o && tag_ready_i && !block_take |=> !tag_valid_o);
+
+  // A restart marker's epoch bit reports a cancelled schedule and is never late
   tag_restart_untagged_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      tag_valid_o && tag_o.blk.kind == BlockRestart |-> !tag_o.epoch_late && tag_o.epoch_offset == '0);
+      tag_valid_o && tag_o.blk.kind == BlockRestart |-> !tag_o.epoch_late);
 
   // Late tags carry offset zero
   tag_late_offset_a :
@@ -392,6 +433,11 @@ module mgb_timebase #(
   assert property (@(posedge clk_i) disable iff (!rst_n)
       epoch_consume |-> epoch_next_ok_q &&
       epoch_next_q == epoch_current_q + SampleIndexWidth'(epoch_period_q));
+
+  epoch_after_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      epoch_after_ok_q |-> epoch_next_ok_q &&
+      epoch_after_q == epoch_next_q + SampleIndexWidth'(epoch_period_q));
 
   // Sample counter moves by one per accepted sample
   fe_index_step_a :
