@@ -37,8 +37,8 @@ First review
      - ``tb_corr`` tests ``one_channel`` (one channel on back-to-back
        blocks) and ``two_channels`` (two channels on back-to-back blocks
        with host commands and a commit on a memory-code channel),
-       bit-exact against the model. Hardware-loop cases wait for the loop
-       engine.
+       bit-exact against the model, pass. Hardware-loop cases wait for
+       the loop engine.
    * - R2
      - A commit hands a hardware-loop channel to another PRN and Doppler,
        but the old pending command and the old loop state stay in force.
@@ -48,7 +48,7 @@ First review
        advances and a loop-init item resets the loop state. Stale commands
        are dropped.
      - Command discard and generation: ``tb_corr`` test ``rate_epoch``
-       (a waiting command cancelled by a commit). Loop-init and
+       (a waiting command cancelled by a commit), passes. Loop-init and
        hardware-loop handover: not built yet (loop engine).
    * - R3
      - A commit in a block that holds the new code's epoch gives a
@@ -59,7 +59,7 @@ First review
        boundary, and the truncated dump does not count toward the
        one-boundary rule.
      - ``tb_corr`` test ``commit_epoch`` with the new epoch on lane 0,
-       mid-group and the last sample of the commit block.
+       mid-group and the last sample of the commit block, passes.
    * - R4
      - Two commits for one block in descending channel order; an in-order
        queue applies the second one block late with state computed for
@@ -69,7 +69,7 @@ First review
        passed is refused and reported.
      - ``tb_corr`` tests ``commit_order`` and ``commit_late``. The first
        run of ``commit_order`` found that a refused ninth commit overwrote
-       a pending entry, which is fixed.
+       a pending entry, which is fixed. Both pass.
    * - R5
      - An invalid dump during FLL pull-in leaves the FLL reference one dump
        stale, and the next cross-dot spans two intervals.
@@ -86,8 +86,9 @@ First review
      - The front-end restart passes through the block stream as a marker.
        It cancels and reports pending commits, host commands and the epoch
        schedule, and stops every channel with a flag.
-     - ``tb_corr`` test ``restart``; top-level test ``fe_reset_pending``.
-       The armed capture waits for the acquisition engine.
+     - ``tb_corr`` tests ``restart`` and ``restart_command_race``;
+       top-level test ``fe_reset_pending``. All pass. The armed capture
+       waits for the acquisition engine.
    * - R7
      - A core reset in mid-burst leaves the interconnect waiting for WLAST,
        and a late B response advances a ring over a record not in memory.
@@ -96,7 +97,7 @@ First review
        ports share that reset. A stop bit and an idle status let software
        quiesce first.
      - Top-level tests ``core_reset_traffic`` and ``quiesce_reset``;
-       ``tb_corr`` test ``core_reset``.
+       ``tb_corr`` test ``core_reset``. All pass.
    * - R8
      - An iterative CORDIC gives five operations of 17 cycles per dump,
        far past 48 cycles.
@@ -117,7 +118,8 @@ First review
      - medium
      - 16 outstanding bursts on one ID with in-order responses and a 1 µs
        round trip enforced by the memory model.
-     - Top-level test ``record_latency``.
+     - Top-level test ``record_latency``: the last measurement record
+       lands 22.55 µs after an epoch on its block's first sample, passes.
    * - R11
      - A variable 1 to 8 LFSR steps per cycle puts a long chain and a wide
        select into one feedback cycle.
@@ -125,8 +127,9 @@ First review
      - Each LFSR steps a fixed eight times per cycle into a chip window,
        and the code NCO takes 0 to 8 chips from it.
      - ``tb_corr`` tests ``lfsr_lengths`` and ``fast_chip``, and the
-       top-level test ``codes``. The synthesis timing of the loop is read
-       from ``make synth``.
+       top-level test ``codes``, all pass. The first ``make synth`` found
+       the eight chained steps 1.1 ns too slow, so the loop now uses the
+       leap-forward fallback (eight feedback masks formed per visit).
    * - R12
      - The FFT delay lines were counted for one FFT, and the 1,024-point
        line did not fit its macro.
@@ -161,6 +164,7 @@ Second review
      - ``tb_crossing`` (each side reset alone in mid-traffic) and the
        ``mgb_cdc_fifo`` proof of ``make formal``; top-level tests
        ``reset_fe_alone``, ``reset_core_alone`` and ``core_reset_pulse``.
+       All pass.
    * - S2
      - A commit that reprograms a running channel to another PRN does not
        carry the configuration word, so the PRN's initial states change
@@ -170,7 +174,7 @@ Second review
      - The commit carries the whole configuration word, which is written
        at the target visit before any code reload or prefetch uses it.
      - ``tb_corr`` test ``reprogram`` and top-level test
-       ``corner_prn_reprogram``.
+       ``corner_prn_reprogram``, both pass.
    * - S3
      - A channel committed in software-loop mode follows the satellite by
        host commands, then switches to hardware loops and restarts its
