@@ -14,7 +14,9 @@ constexpr int kMaxSatellites = 12;
 constexpr int64_t kRecordDepth = 65536;
 constexpr double kTwoPi = 6.283185307179586476925;
 
-// GPS C/A G2 phase taps per PRN 1..32 (IS-GPS-200, Table 3-Ia)
+// GPS C/A G2 phase taps per PRN 1..32, from the code phase assignments table
+// of the GPS interface specification (Navstar GPS Space Segment/Navigation
+// User Interfaces)
 constexpr int kCaTaps[32][2] = {
     {2, 6}, {3, 7}, {4, 8}, {5, 9}, {1, 9}, {2, 10}, {1, 8}, {2, 9},
     {3, 10}, {2, 3}, {3, 4}, {5, 6}, {6, 7}, {7, 8}, {8, 9}, {9, 10},
