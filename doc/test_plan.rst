@@ -139,4 +139,9 @@ half from control lines, and applies the first operator of a fixed list
 that fits. The table ``dv/mutants/mutants.tsv`` gives each row's old text,
 new text and the test that must catch it, and ``make mutants`` runs them
 on copies of the tree. The tracking path holds 20 of the 30 rows; the loop
-engine and the acquisition engine will add five each.
+engine and the acquisition engine will add five each. Two rows first
+survived with the test drawn for their unit, a slot release on a dropped
+word (row 12) and the epoch compare of the timebase (row 15), and now name
+the tests that kill them. Row 10 is waived: it fell on the bookkeeping of
+an assertion, which is not part of the synthesized design. The draw now
+skips assertion sections.

@@ -36,6 +36,9 @@ candidates() {
   # Statement lines with something to mutate, outside comments, assertions and declarations
   local file=$1
   awk -v f="$file" '
+    /^`ifndef SYNTHESIS/ { checks = 1 }
+    /^`endif/ { checks = 0; next }
+    checks { next }
     /^[[:space:]]*\/\// { next }
     /assert property|assume property|cover property|\$error|\$fatal|\$display/ { next }
     /^[[:space:]]*(logic|input|output|localparam|parameter|typedef|module|import|endmodule|function|endfunction)/ { next }
@@ -44,7 +47,7 @@ candidates() {
   ' "$root/$file"
 }
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\told\tnew\ttest\tclass\n' > "$table"
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\told\tnew\ttest\tclass\twaiver\n' > "$table"
 next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
 
 all=$(mktemp)
@@ -69,7 +72,7 @@ emit() {
         new=${text/"$from"/"$to"}
         old_t=$(printf '%s' "$text" | sed 's/^[[:space:]]*//')
         new_t=$(printf '%s' "$new" | sed 's/^[[:space:]]*//')
-        printf '%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$old_t" "$new_t" "$test" "$class" >> "$table"
+        printf '%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$file" "$line" "$old_t" "$new_t" "$test" "$class" >> "$table"
         next_id=$((next_id + 1))
         break
       fi

@@ -57,12 +57,23 @@ run_one() {
 export -f run_one
 export root work
 
+# A row with a waiver is not run; its reason is printed instead
 rows=$(mktemp)
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line old new test class; do
+waived=0
+while IFS=$'\t' read -r id unit file line old new test class waiver; do
   if [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]]; then
-    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+    if [ -n "${waiver:-}" ]; then
+      echo "mutant $id: waived: $waiver" >&2
+      waived=$((waived + 1))
+    else
+      printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+    fi
   fi
-done > "$rows"
+done < <(tail -n +2 "$table") > "$rows"
+if [ "$waived" -gt 2 ]; then
+  echo "more than two mutants waived"
+  exit 1
+fi
 
 total=$(wc -l < "$rows")
 if [ "$total" -eq 0 ]; then
