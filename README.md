@@ -77,19 +77,25 @@ and OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`).
 | Measurement records in memory after the epoch, 64 channels latching and dumping in one block, epoch on the block's first sample, 1 µs write round trip, 60 % ready | 22.55 µs | within 50 µs | `make test` (tb_top `record_latency`) |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Software-loop tracking, 6 satellites at 48 dB-Hz | carrier error within 0.052 cycles, code error within 0.057 chips | lock held | `make test` (tb_top `track_sw_loops`) |
-| Synthesis, full size, slow corner | 238,550 cells, 46,669 µm², 7 macros | | `make synth` |
-| Worst setup slack, `clk_i` at 2.083 ns | -1,134 ps | 0 or more | `make synth` |
-| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,325 ps | 0 or more | `make synth` |
+| Synthesis, full size, slow corner, before the timing fixes below | 238,550 cells, 46,669 µm², 7 macros | | `make synth` |
+| Worst setup slack, `clk_i` at 2.083 ns, before the timing fixes | -1,134 ps | 0 or more | `make synth` |
+| Worst setup slack, `fe_clk_i` at 24.414 ns, before the timing fixes | +15,325 ps | 0 or more | `make synth` |
 
 Every record of every test is compared bit for bit with the reference
 model. The test plan is in `doc/test_plan.rst`.
 
 ## Known issues
 
-- The core clock misses 480 MHz after synthesis. The worst path is the LFSR
-  feedback of the code generator (-1,134 ps), followed by the code
-  generator's visit setup (-1,107 ps), the timebase's epoch add (-704 ps)
-  and the ingest's block increment (-43 ps), measured by `make synth`.
+- 480 MHz is not shown for the full design yet. The first `make synth`
+  run missed it by 1,134 ps, in the LFSR feedback of the code generator,
+  followed by the code generator's visit setup (-1,107 ps), the timebase's
+  epoch add (-704 ps) and the ingest's block increment (-43 ps). Those
+  paths have since been pipelined (leap-forward LFSR masks, a two-step
+  setup, split 64-bit adds), and synthesis of each changed unit alone with
+  the same flow settings shows positive slack (code generator +870 ps,
+  timebase +1,197 ps, ingest +937 ps), but a full `make synth` of the
+  changed design has not completed. The synthesized design grew by about
+  9,000 cells in the code generator.
 - `make pnr` has not been run. The synthesized design has about 239,000
   cells, so layout will have to go unit by unit or at reduced sizes.
 - The loop engine and the acquisition engine are not built. Loops close in
