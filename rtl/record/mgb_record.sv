@@ -1,10 +1,11 @@
-// Record writer: takes records from the correlator, queues them and writes them to memory rings
+// Record writer: takes records from the record arbiter, queues them and writes them to rings
 //
-// A record is accepted or dropped in the cycle after it arrives, gets its ring's sequence number
-// and slot, and waits in a small flop buffer until it is written as two words into the queue
-// RAM. Each queued record leaves as one AW and eight W beats, and its ring's WRITE_INDEX moves
-// on its B response. Records of a ring that is disabled or halted before they are sent are
-// marked cancelled in place, so the AW side skips them and their responses change nothing.
+// A record taken on the valid/ready input is accepted or dropped in the next cycle, gets its
+// ring's sequence number and slot, and waits in a small flop buffer until it is written as two
+// words into the queue RAM. Ready falls only while that buffer is full. Each queued record
+// leaves as one AW and eight W beats, and its ring's WRITE_INDEX moves on its B response.
+// Records of a ring that is disabled or halted before they are sent are marked cancelled in
+// place, so the AW side skips them and their responses change nothing.
 module mgb_record #(
     parameter mgb_pkg::mgb_cfg_t Cfg = mgb_pkg::MgbDefaultCfg,
     parameter type axi_req_t = mgb_pkg::mgb_axi_req_t,
@@ -13,6 +14,7 @@ module mgb_record #(
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              rec_valid_i,
+    output logic                                              rec_ready_o,
     input  mgb_pkg::mgb_rec_item_t                            rec_i,
     input  mgb_pkg::mgb_ring_cfg_t    [mgb_pkg::NumRings-1:0] ring_cfg_i,
     output mgb_pkg::mgb_ring_status_t [mgb_pkg::NumRings-1:0] ring_status_o,
@@ -29,8 +31,8 @@ module mgb_record #(
 
   import mgb_pkg::*;
 
-  // The correlator stops producing on STOP and the queue drains by itself, so the writer
-  // needs nothing from it
+  // The producers stop on STOP and the queue drains by itself, so the writer needs nothing
+  // from it
   logic unused_stop;
   assign unused_stop = stop_i;
 
@@ -47,12 +49,11 @@ module mgb_record #(
   localparam int unsigned BurstIndexWidth = $clog2(MaxBursts);
   localparam int unsigned BurstPointerWidth = BurstIndexWidth + 1;
 
-  // The correlator sends at most one record a cycle and at most InputWindowItems records in
-  // any InputWindow cycles. Four records take eight queue write cycles, and the W side reads at
-  // most six words in sixteen cycles, so a buffer of four records always drains in time.
-  localparam int unsigned InputWindow = 16;
-  localparam int unsigned InputWindowItems = 4;
-  localparam int unsigned BufferDepth = InputWindowItems;
+  // The W side reads at most two queue words in any four cycles, which leaves the buffer two
+  // write cycles, so the head record reaches the queue within four cycles and ready is never
+  // low for longer.
+  localparam int unsigned BufferDepth = 4;
+  localparam int unsigned ReadyLowMax = 4;
   localparam int unsigned BufferIndexWidth = $clog2(BufferDepth);
   localparam int unsigned BufferPointerWidth = BufferIndexWidth + 1;
 
@@ -110,17 +111,20 @@ module mgb_record #(
   // Input register
   logic in_valid_q;
   mgb_rec_item_t in_item_q;
+  logic rec_take;
+
+  assign rec_take = rec_valid_i && rec_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
     end else begin
-      in_valid_q <= rec_valid_i;
+      in_valid_q <= rec_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rec_valid_i) begin
+    if (rec_take) begin
       in_item_q <= rec_i;
     end
   end
@@ -168,10 +172,29 @@ module mgb_record #(
   logic buffer_full;
   logic buffer_pop;
 
+  buffer_pointer_t buffer_count;
+  buffer_pointer_t buffer_count_next;
+  logic ready_q;
+
   assign buffer_write_index = buffer_write_q[BufferIndexWidth-1:0];
   assign buffer_read_index = buffer_read_q[BufferIndexWidth-1:0];
   assign buffer_empty = (buffer_write_q == buffer_read_q);
   assign buffer_full = (buffer_write_index == buffer_read_index) && !buffer_empty;
+  assign buffer_count = buffer_write_q - buffer_read_q;
+  assign buffer_count_next = buffer_count + BufferPointerWidth'(accept) -
+      BufferPointerWidth'(buffer_pop);
+
+  // Ready for the next cycle, counting the record that enters the input register now. It is
+  // low in reset, so nothing is taken while the writer is held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= (32'(buffer_count_next) + 32'(rec_take)) < BufferDepth;
+    end
+  end
+
+  assign rec_ready_o = ready_q;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -286,6 +309,7 @@ module mgb_record #(
   logic head_discard;
   logic head_issue;
   logic aw_valid_q;
+  logic bready_q;
   logic [LineAddrWidth-1:0] aw_line_q;
   logic aw_done;
   logic [BurstPointerWidth-1:0] burst_count;
@@ -483,7 +507,16 @@ module mgb_record #(
     axi_req_o.wstrb = '1;
     axi_req_o.wlast = w_last;
     axi_req_o.wvalid = w_valid;
-    axi_req_o.bready = 1'b1;
+    axi_req_o.bready = bready_q;
+  end
+
+  // Responses are taken from the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -492,20 +525,38 @@ module mgb_record #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Input rule: at most InputWindowItems records in any InputWindow cycles
-  logic [InputWindow-2:0] input_history_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      input_history_q <= '0;
-    end else begin
-      input_history_q <= {input_history_q[InputWindow-3:0], rec_valid_i};
-    end
-  end
-  assert property (rec_valid_i |-> $countones(input_history_q) < InputWindowItems)
-  else $error("more than %0d records in %0d cycles", InputWindowItems, InputWindow);
+  // Input handshake: valid held until ready, payload stable
+  assert property (rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(rec_i))
+  else $error("record input changed before ready");
 
   assert property (rec_valid_i |-> int'(rec_i.ring) < NumRings)
   else $error("record for an unknown ring");
+
+  // Ready falls only with the buffer full, counting the input register, and for at most
+  // ReadyLowMax cycles in a row
+  logic [3:0] ready_low_q;
+  logic ready_started_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_started_q <= 1'b0;
+    end else begin
+      ready_started_q <= 1'b1;
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_low_q <= '0;
+    end else if (rec_ready_o) begin
+      ready_low_q <= '0;
+    end else if (ready_low_q != '1) begin
+      ready_low_q <= ready_low_q + 1'b1;
+    end
+  end
+  assert property (ready_started_q && !rec_ready_o |->
+                   32'(buffer_count) + 32'(in_valid_q) == BufferDepth)
+  else $error("ready low with room in the input buffer");
+  assert property (!rec_ready_o |-> 32'(ready_low_q) < ReadyLowMax)
+  else $error("ready low for more than %0d cycles", ReadyLowMax);
 
   // Buffer and queue bounds
   assert property (accept |-> !buffer_full);
