@@ -1,0 +1,779 @@
+Loop engine
+===========
+
+The loop engine closes the carrier and code loops of every channel in
+hardware loop mode. It sits on the record path between the correlator and
+the record writer. Every dump of a hardware-loop channel runs a fixed
+microprogram on a pipelined datapath with one CORDIC, one multiply-accumulate
+unit (MAC), a reciprocal seed unit and a logarithm unit, sends an NCO
+command back to the correlator and stores the channel's loop state. The
+record leaves with the loop results added. Everything below is exact
+integer arithmetic, so a model written from this document matches the RTL
+bit for bit. The arithmetic units themselves are defined in `Arithmetic
+units`_ at the end.
+
+Notation: ``>>>`` is an arithmetic shift right (rounding toward minus
+infinity), ``MAC(a, b, s, c)`` is ``c + round(a * b / 2^s)`` exactly as the
+MAC defines it, and ``x[h:l]`` is a bit field of a two's-complement value.
+
+Items
+-----
+
+Items arrive from the correlator in visit order on ``item_*`` (type
+``mgb_loop_item_t``) and are handled one at a time, in order.
+
+==============================  ==================================================
+Item                            Handling
+==============================  ==================================================
+loop-init                       rewrites the channel's loop state, makes no record
+dump, ``hw_loop = 1``           full update or short path, one command, one record
+dump, ``hw_loop = 0``           record with beat 7 bits 63:16 forced to zero
+measurement, ``hw_loop = 1``    record with beat 6 set to the loop status
+measurement, ``hw_loop = 0``    record with beat 6 forced to zero
+event                           record passed unchanged
+==============================  ==================================================
+
+The record type comes from the record header (``rec_type``), and every
+record keeps its ring and all fields not named here. A dump takes the
+short path when its flags have bit 0 (invalid) or bit 2 (truncated) set.
+Every other dump of a hardware-loop channel, saturated or not, makes a full
+update. A dump uses the ``profile`` and ``int_periods`` fields of its item,
+so a channel always runs with the profile and integration length of its
+configuration.
+
+A measurement record shows the loop state after every item ahead of it, so
+the measurement of a visit reports the status after the same visit's dump.
+
+Tap operands
+------------
+
+The loops use tap 1 as early, tap 2 as prompt and tap 3 as late. Taps 0
+and 4 are not used. The early tap must have the larger code offset (for
+example +64 and -64 for taps 1 and 3, a spacing of half a chip), because
+a positive early-minus-late difference speeds the code up.
+
+Each 28-bit accumulator value ``X`` (I or Q of taps 1 to 3, from record
+beats 3 to 5) is scaled to a 23-bit operand
+
+``v = clamp(X >>> tap_shift, -(2^22 - 1), 2^22 - 1)``
+
+where ``tap_shift`` (0 to 7) comes from the profile. We write
+``(iE, qE)``, ``(iP, qP)`` and ``(iL, qL)`` for the scaled early, prompt
+and late values. With ``tap_shift = 0`` nothing clamps below about 46,000
+samples per integration, so a 1 ms integration at 40.96 Msps needs no
+shift, and a 20 ms integration at that rate needs ``tap_shift = 5``.
+
+Discriminators
+--------------
+
+**Costas.** ``eP`` is the angle of the CORDIC with ``x = iP``, ``y = qP``
+and ``four_quadrant = 0``, a signed 16-bit value in units of 2^-16 cycle
+between -0x4000 and +0x4000. When ``iP = qP = 0`` the angle is replaced
+by 0. A positive ``eP`` means the replica carrier phase lags the signal.
+
+**Frequency (FLL cross-dot).** The state holds the prompt of the last full
+update ``(iO, qO)`` and a valid bit. With the new prompt:
+
+* ``X1 = MAC(iO, qP, 0, 0)``, ``CROSS = MAC(-qO, iP, 0, X1)``
+* ``X2 = MAC(iO, iP, 0, 0)``, ``DOT = MAC(qO, qP, 0, X2)``
+
+so ``CROSS = iO qP - qO iP`` and ``DOT = iO iP + qO qP``. Both are scaled
+by one common shift. A negative value is replaced by its one's complement
+(``-1 - v``), the two results are ORed, ``n`` is the bit length of that
+(0 for zero), and ``k = max(0, n - 22)``. The CORDIC gets
+``x = DOT >>> k``, ``y = CROSS >>> k`` and ``four_quadrant = 0``, both
+within -2^22 to 2^22 - 1.
+Its angle is ``eF``, the phase advance over one integration, folded into
+half a cycle so that a data-bit change between the two prompts does not
+matter. ``eF`` is replaced by 0 when ``CROSS = DOT = 0``, and it is also 0
+(not measured) unless the stored prompt is valid and the period index
+advanced by exactly ``int_periods`` since the last dump (see `Period
+index and continuity`_). The pull-in range is a quarter cycle per
+integration, 250 Hz at 1 ms. The frequency gain ``KF`` is per cycle of
+``eF``, so the integration time drops out of the FLL term.
+
+**Early minus late.** ``ME`` and ``ML`` are the CORDIC magnitudes of
+``(iE, qE)`` and ``(iL, qL)`` (``four_quadrant = 0``, the angle is unused).
+With ``S = ME + ML`` and ``DIF = ME - ML``, the normalized discriminator
+
+``D ~ 2^14 (|E| - |L|) / (|E| + |L|)``
+
+is formed with no divide:
+
+#. The reciprocal unit takes ``S`` and gives ``p``, ``m`` and ``r0``.
+#. ``EN = MAC(m, -r0, 8, 2^24)`` (the Newton factor ``2 - m r0``, Q.23)
+#. ``Q0 = MAC(DIF, r0, 15, 0)``
+#. ``D = MAC(Q0, EN, 9 + p, 0)``
+
+``D`` is replaced by 0 when ``S = 0``. It is a signed value in units of
+2^-14 and lies within -16384 to +16384. The CORDIC gain is common to
+``ME`` and ``ML`` and cancels. For a triangular correlation and an
+early-late spacing of ``d`` chips, the code error is
+``tau = (1 - d/2) D / 2^14`` chips, positive when the replica lags.
+
+Loop filters
+------------
+
+The filters work on extended rates: a carrier or code rate with 16 more
+fraction bits, so one unit is 2^-16 of a rate LSB (2^-48 cycle or chip per
+sample). The state holds the carrier frequency integrator ``VEL``, the
+acceleration integrator ``ACC``, the code integrator ``BASE`` and the
+carrier rate ``FREF`` at which ``BASE`` was set, all 64 bits signed except
+``FREF`` (32 bits signed).
+
+Every gain is a 16-bit profile field with a mantissa ``g.m`` (bits 9:0,
+unsigned) and a shift ``g.s`` (bits 15:10), applied to a discriminator
+``e`` as ``MAC(g.m, e << 8, g.s, c)``. The gain is thus
+``g.m * 2^(8 - g.s)`` extended units per discriminator LSB.
+
+A full update computes, in this order of dependence:
+
+======  ==============================================================  ====================
+Name    Operation                                                       Meaning
+======  ==============================================================  ====================
+VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of integrators
+FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
+T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
+ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
+VEL'    ``MAC(KF.m, eF << 8, KF.s, T1)``                                new VEL
+F       ``FNEW[47:16]``                                                 new carrier rate
+DF      ``F - FREF`` (33 bits, signed)                                  carrier change
+AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
+AID2    ``MAC(A.m, DF >>> 8, A.s - 8, AID1)``                           aiding, high part
+RNEW    ``MAC(C1.m, D << 8, C1.s, AID2)``                               new extended code
+BASE'   ``MAC(C2.m, D << 8, C2.s, BASE)``                               new BASE
+R       ``RNEW[47:16]``                                                 new code rate
+======  ==============================================================  ====================
+
+``DF[7:0]`` enters the MAC as an unsigned value, and ``DF >>> 8`` as a
+signed 25-bit value. ``A`` is the aiding ratio (``A.m`` 24 bits unsigned,
+``A.s`` from 8 to 63). The rates ``F`` and ``R`` are taken modulo 2^32.
+
+So the carrier loop is a PLL with proportional gain ``K1``, an integrator
+``VEL`` fed by ``K2`` and by the FLL gain ``KF``, and, when ``K3`` is not
+zero, a second integrator ``ACC`` that makes it third order. ``K3 = 0``
+gives the second-order PLL, and ``KF = 0`` switches the FLL assistance
+off. The code loop is a first-order DLL (``C2 = 0``) or second-order DLL
+plus carrier aiding, ``R = BASE + ratio * (F - FREF) + C1 D`` in extended
+units. The outputs use the integrators as they stood before the update,
+which adds one update of delay inside the filter and changes its noise
+bandwidth by well under 1% for ``Bn T`` up to 0.02.
+
+Period index and continuity
+---------------------------
+
+The state keeps the period index of the last dump and a valid bit for it.
+For a dump with period index ``pi``, ``d = (pi - last) mod 2^16``. The dump
+is continuous when the stored index is valid and ``d = int_periods``.
+Every hardware-loop dump, full or short, then stores its own ``pi`` and
+sets the valid bit. The per-dump counters (bit position, C/N0 window)
+follow continuity, not a count of dumps. With hardware loops the
+correlator makes a dump at every boundary, invalid ones included, so
+continuity fails only after a loop-init.
+
+Short path
+----------
+
+A short-path dump (invalid or truncated) updates no filter, lock filter,
+lock flag or C/N0 estimate. It:
+
+* clears the stored prompt's valid bit, so the next full update is a
+  PLL-only update (``eF = 0``) that stores a fresh FLL reference;
+* stores the period index and advances or resets the bit position as any
+  dump does;
+* restarts the C/N0 window (sums and count to zero);
+* marks the current data bit bad;
+* sends a command with ``has_command = 0`` and writes zero into the
+  record's loop results.
+
+Lock detectors
+--------------
+
+**Powers.** A full update forms
+
+* ``II = MAC(iP, iP, 16, 0)``
+* ``NBP = MAC(qP, qP, 16, II)`` (about ``(I^2 + Q^2) / 2^16``)
+* ``NBD = MAC(qP, -qP, 16, II)`` (about ``(I^2 - Q^2) / 2^16``)
+
+and filters them with the profile's ``lock_shift`` (0 to 7) as 32-bit
+signed values:
+
+``FP' = FP + ((NBP - FP) >>> lock_shift)`` and
+``FD' = FD + ((NBD - FD) >>> lock_shift)``.
+
+**PLL lock.** ``LK = MAC(lock_fraction, -(FP' >>> 5), 0, (FD' >>> 5) << 6)``,
+and the PLL lock flag is set to ``LK >= 0``. This is
+``FD' >= (lock_fraction / 64) FP'``, the usual test of the filtered
+``cos 2 phi`` against a threshold, done by multiplication.
+
+**Code lock.** The flag follows the C/N0 estimate with hysteresis. At the
+end of each C/N0 window it is set when ``CN0 >= 256 * cn0_threshold`` and
+cleared when ``CN0 < 256 * (cn0_threshold - cn0_hysteresis)``, and it
+holds otherwise.
+
+C/N0 estimate
+-------------
+
+We use the signal-to-noise-variance estimator over a window of
+``2^cn0_window`` full updates. A full update that is not continuous or
+follows a short path starts a new window with itself. Otherwise it adds
+to the window:
+
+* ``ASUM' = ASUM + |iP|`` (32 bits unsigned)
+* ``PSUM' = PSUM + NBP`` (40 bits unsigned)
+* ``COUNT' = COUNT + 1``
+
+When ``COUNT'`` reaches ``2^cn0_window`` the window closes. With
+``A = ASUM' >> cn0_window`` and ``P = PSUM' >> cn0_window``:
+
+* ``PS = MAC(A, A, 16, 0)``, the signal power
+* ``PN = MAC(A, -A, 16, P)``, the noise power
+* ``CN0 = clamp(L(max(PS, 1)) - L(max(PN, 1)) + t_offset, 0, 65535)``
+
+where ``L`` is the logarithm unit (1/256 dB) and ``t_offset`` is the
+profile's ``-10 log10 T`` in the same units. ``CN0`` is in units of
+1/256 dB-Hz. The sums and the count then restart from zero and the code
+lock flag is updated. Between windows ``CN0`` keeps its last value, and it
+is 0 after a loop-init.
+
+Bit synchronization and data bits
+---------------------------------
+
+Bit synchronization is on when the profile's ``bit_period`` ``Nb`` is 2
+to 20 and ``int_periods`` ``N`` is at most ``Nb``. Otherwise the bit
+fields of the state stay zero. ``N`` should divide ``Nb``.
+
+**Bit position.** The state holds the bit position ``pos`` (0 to
+``Nb - 1``) of the last dump's boundary. A continuous dump gets
+``pos' = pos + N``, minus ``Nb`` if that reaches ``Nb``. A dump that is
+not continuous gets ``pos' = 0`` and clears the histogram, the sync flag,
+the bit edge and the data-bit fields.
+
+**Histogram.** Twenty 4-bit bins count sign changes of the prompt I
+between consecutive integrations. A continuous full update, with the
+stored prompt valid, the PLL lock flag already set before this dump and no
+sync yet, compares the sign bits of ``iO`` and ``iP``. On a change, bin
+``pos`` (the boundary between the two integrations) is incremented. When
+that bin reaches ``sync_threshold`` ``H``, sync is declared with the bit
+edge at ``pos`` if every other bin holds at most ``H / 2`` (that is
+``2 * bin <= H``). Otherwise every bin is cleared and counting starts
+again. The bins are cleared when sync is declared. ``H`` must be 1 to 15
+in a profile that turns bit synchronization on.
+
+**Data bits.** Before sync the bit sum, the bad mark, the data bit, the
+bit-valid flag and the bit count are all zero. Once in sync, every full
+update adds ``iP`` to the 32-bit bit sum, and a short-path dump marks the
+bit bad. The dump that declares sync is the first of a new bit, so its own
+``iP`` is the first term of the sum. When ``pos'`` equals the edge, the bit is
+complete: the data bit is the sign bit of the sum (1 for a negative sum),
+the bit-valid flag is the inverse of the bad mark, the 8-bit bit count
+increments, and the sum and the bad mark restart.
+
+**Realignment.** The command of the dump that declares sync has
+``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
+``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
+block the command applies in, the channel's next boundary then falls on a
+bit edge. This assumes a code period of at least one block, so that no
+epoch falls between the dump's boundary and that block. With ``N`` dividing
+``Nb`` the histogram sees only boundary positions and ``int_count`` equals
+``N``, so the realignment restarts the count at the edge without moving
+it.
+
+Commands
+--------
+
+Every dump of a hardware-loop channel gives exactly one ``cmd_valid_o``
+pulse, 41 cycles after its accept, with the dump's channel and header
+generation.
+
+===============  ==========================================================
+Field            Value
+===============  ==========================================================
+channel          the dump's channel
+generation       the dump's header generation
+has_command      1 after a full update, 0 after the short path
+carrier_rate     ``F`` (0 when ``has_command = 0``)
+code_rate        ``R`` (0 when ``has_command = 0``)
+align            1 on the dump that declares bit sync, else 0
+int_count        as in `Bit synchronization and data bits`_ when ``align = 1``, else 0
+===============  ==========================================================
+
+The correlator applies the rates from the first block after the dump's
+block, and drops a command whose generation is not the channel's.
+
+Loop-init
+---------
+
+A loop-init item writes the channel's whole state from its
+``carrier_rate`` ``F0`` and ``code_rate`` ``R0``: ``VEL = F0 << 16``
+(sign-extended), ``ACC = 0``, ``BASE = R0 << 16`` (zero-extended),
+``FREF = F0``, and every other field zero (prompt and period index
+invalid, locks, sync and C/N0 cleared). This is also how the state RAM gets
+its contents after reset. The first dump after it is a PLL-only update.
+
+Loop state
+----------
+
+Each channel owns four 256-bit words of the state RAM, word ``w`` at
+address ``4 * channel + w``. Fields not listed are zero.
+
+====  ========  =======================================================
+Word  Bits      Field
+====  ========  =======================================================
+0     63:0      ``VEL``, carrier frequency integrator
+0     127:64    ``ACC``, acceleration integrator
+0     191:128   ``BASE``, code integrator
+0     223:192   ``FREF``
+1     22:0      stored prompt I ``iO``
+1     45:23     stored prompt Q ``qO``
+1     46        stored prompt valid
+1     62:47     last period index
+1     63        last period index valid
+1     68:64     bit position ``pos``
+1     73:69     bit edge
+1     74        bit sync
+1     75        PLL lock
+1     76        code lock
+1     77        last data bit
+1     78        last data bit valid
+1     79        current bit bad
+1     87:80     bit count
+1     119:88    bit sum
+1     135:120   ``CN0``
+2     31:0      ``FD``
+2     63:32     ``FP``
+2     95:64     ``ASUM``
+2     135:96    ``PSUM``
+2     143:136   ``COUNT``
+3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
+====  ========  =======================================================
+
+A full update stores ``(iP, qP)`` with its valid bit. The state words are
+written back after every hardware-loop dump, so nothing else is kept
+between dumps.
+
+Record fields
+-------------
+
+Dump record beat 7 (bits 15:0 keep the period index):
+
+=======  ================================================================
+Bits     Field
+=======  ================================================================
+31:16    ``eP``, Costas phase error, 2^-16 cycle
+47:32    ``D``, early-minus-late error, 2^-14
+63:48    ``eF``, FLL phase advance per integration, 2^-16 cycle (0 when
+         not measured)
+=======  ================================================================
+
+All three are zero after the short path and for software-loop channels.
+
+Measurement record beat 6, the loop status after the visit's dump (zero
+for software-loop channels):
+
+=======  ================================================================
+Bits     Field
+=======  ================================================================
+15:0     ``CN0``, 1/256 dB-Hz
+16       PLL lock
+17       code lock
+18       bit sync
+19       last data bit (1 for a negative bit sum)
+20       last data bit valid
+21       FLL reference valid (stored prompt valid)
+31:24    bit count, modulo 256
+36:32    bit position of the last dump
+44:40    bit edge
+63:45    zero
+=======  ================================================================
+
+Profiles
+--------
+
+A profile is eight 32-bit words, PROFILE_p_WORDk. The integration time
+``T`` that a profile assumes enters ``K2``, ``K3`` and ``t_offset``.
+
+====  ======  ===============  ==================================================
+Word  Bits    Field            Meaning
+====  ======  ===============  ==================================================
+0     15:0    K1               PLL proportional gain
+0     31:16   K2               PLL gain into ``VEL``
+1     15:0    K3               PLL gain into ``ACC``, 0 for second order
+1     31:16   KF               FLL gain into ``VEL``, 0 for no FLL
+2     15:0    C1               DLL proportional gain
+2     31:16   C2               DLL gain into ``BASE``, 0 for first order
+3     23:0    A.m              aiding ratio mantissa
+3     29:24   A.s              aiding ratio shift, 8 to 63
+4     2:0     tap_shift        operand shift of the taps
+4     7:3     bit_period       ``Nb`` in code periods, 0 for no bit sync
+4     11:8    sync_threshold   ``H``, histogram count that decides sync
+4     14:12   cn0_window       log2 of the C/N0 window in full updates
+4     17:15   lock_shift       PLL lock filter shift
+4     23:18   lock_fraction    PLL lock threshold in 1/64
+5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
+5     23:16   cn0_threshold    code lock threshold, dB-Hz
+5     27:24   cn0_hysteresis   code lock hysteresis, dB
+====  ======  ===============  ==================================================
+
+Other bits and words 6 and 7 are reserved, read back as written and are
+ignored.
+
+**Computing the gains.** With sample rate ``fs``, a carrier gain ``G`` in
+Hz per cycle of phase error maps to ``V = G * 2^32 / fs`` extended units
+per LSB, and a code gain ``C`` in chips per second per unit of normalized
+``D`` maps to ``V = C * 2^34 / fs``. Software picks the largest shift
+``s`` for which ``m = round(V * 2^(s - 8))`` stays below 1024. The
+continuous-time gains are the usual ones:
+
+=================================  =================================================
+Loop                               Gains
+=================================  =================================================
+PLL, second order                  ``wn = Bn / 0.53``, ``K1 = 1.414 wn``, ``K2 = T wn^2``
+PLL, third order                   ``wn = Bn / 0.7845``, ``K1 = 2.4 wn``,
+                                   ``K2 = 1.1 T wn^2``, ``K3 = T^2 wn^3``
+FLL assistance (first order)       ``KF = 4 Bf``
+DLL, first order                   ``C1 = 4 Bd (1 - d/2)``
+DLL, second order                  ``wn = Bd / 0.53``, ``C1 = 1.414 wn (1 - d/2)``,
+                                   ``C2 = T wn^2 (1 - d/2)``
+=================================  =================================================
+
+with ``d`` the early-late spacing in chips. The aiding ratio is the chip
+rate over the carrier frequency, ``A.m = round(ratio * 2^(16 + A.s))``,
+with the largest ``A.s`` that keeps ``A.m`` below 2^24.
+
+**Example, tracking.** GPS L1 C/A at 40.96 Msps, ``T = 1`` ms, a 15 Hz
+second-order PLL and a 1 Hz first-order DLL with the early and late taps
+half a chip apart:
+
+* ``wn = 28.30``, ``K1 = 40.02``, so ``V = 4196.3``, ``s = 5``,
+  ``m = 525``, field 0x160D;
+* ``K2 = 0.8010``, ``V = 83.99``, ``s = 11``, ``m = 672``, field 0x2EA0;
+* ``C1 = 4 * 1 * 0.75 = 3.0``, ``V = 1258.3``, ``s = 7``, ``m = 629``,
+  field 0x1E75;
+* ratio 1/1540, ``A.s = 18``, ``A.m = 11155759``;
+* no tap shift, bit period 20, ``H = 8``, a window of 32 updates, lock
+  shift 4, lock fraction 38 (0.59), ``t_offset = 7680`` (30 dB), a code
+  lock threshold of 30 dB-Hz with 3 dB of hysteresis.
+
+=====  ==========
+Word   Value
+=====  ==========
+0      0x2EA0160D
+1      0x00000000
+2      0x00001E75
+3      0x12AA392F
+4      0x009A58A0
+5      0x031E1E00
+=====  ==========
+
+**Example, pull-in.** The same profile with FLL assistance of
+``Bf = 10`` Hz: ``KF = 40``, ``V = 4194.3``, ``s = 5``, ``m = 524``, so
+word 1 becomes 0x160C0000. A 200 Hz error gives ``eF`` near 0.2 cycle on
+the first continuous update and moves ``VEL`` by about 8 Hz per update.
+Software switches a channel from this profile to the tracking one with a
+commit.
+
+Reset
+-----
+
+``rst_ni`` clears the item sequencer, the output register and the command
+output. ``item_ready_o`` is low while ``rst_ni`` is low and in the first
+cycle after it rises. A dump in progress is abandoned without its command
+or record. The state RAM is not cleared, and a channel's state is valid
+again only after its next loop-init, which every commit and every change
+to hardware loops sends.
+
+Issue schedule
+--------------
+
+Cycle 0 is the cycle in which a dump is accepted (``item_valid_i`` and
+``item_ready_o`` both high). An operation listed in cycle ``n`` has its
+``in_valid_i`` high in cycle ``n``, so its result is there in cycle
+``n + 17`` (CORDIC), ``n + 4`` (MAC), ``n + 3`` (reciprocal) or ``n + 6``
+(logarithm). Every hardware-loop dump runs this schedule whether it takes
+the short path or not; the short path only changes what is stored and
+sent.
+
+=====  ===================  ============================  ==================
+Cycle  CORDIC               MAC                           Other
+=====  ===================  ============================  ==================
+1                                                         scale taps, read word 1
+2      early ``ME``                                       read word 0
+3      late ``ML``          ``X1``                        read word 2
+4      prompt ``eP``        ``X2``                        read word 3
+5                           ``II``
+7                           ``CROSS``
+8                           ``DOT``
+9                           ``NBP``
+10                          ``NBD``
+11                          ``PS`` (window end)
+13                                                        normalize ``CROSS``, ``DOT``
+15     frequency ``eF``     ``PN`` (window end)
+16                                                        log of ``PS``
+17                          ``LK``
+20                                                        log of ``PN``, ``S``, ``DIF``
+21                                                        reciprocal of ``S``
+22                          ``FNEW``
+23                          ``T1``
+24                          ``ACC'``
+25                          ``EN``
+26                          ``Q0``
+28                          ``AID1``
+31                          ``D``
+32                          ``AID2``
+33                          ``VEL'``
+36                          ``RNEW``
+37                          ``BASE'``
+38-40                                                     write words 3, 2, 1
+41                                                        ``cmd_valid_o``
+42                                                        write word 0, next item
+=====  ===================  ============================  ==================
+
+The longest chain is the code loop: the early and late magnitudes (cycles
+2 to 20), the reciprocal (21 to 24), the Newton factor and ``Q0`` (25 to
+30), ``D`` (31 to 35) and ``RNEW`` (36 to 40). The carrier chain
+(``eP`` at 21, ``FNEW`` at 26, ``AID2`` at 36) meets it at ``RNEW``. The
+command leaves 41 cycles after the accept, 7 cycles inside the 48-cycle
+budget. The loop testbench (``make build-tb_loop run-tb_loop``) measures
+41 cycles for every hardware-loop dump.
+
+The engine accepts the next item in cycle 42, so a hardware-loop dump
+can be accepted every 42 cycles. With ``rec_ready_i`` high, the other
+items are accepted at least every four cycles: an event, a software-loop
+record or a hardware-loop measurement every 3 cycles, a loop-init every 4
+cycles. ``rec_ready_i`` low holds a finished record in the output register. An
+item whose record finds the register full waits for it, and no new item is
+accepted meanwhile. The command and the state writes never wait.
+
+Arithmetic units
+----------------
+
+The datapath has four arithmetic units: a CORDIC for angles and
+magnitudes, a multiply-accumulate unit (MAC), a reciprocal seed unit for
+the early-minus-late normalization, and a logarithm unit for the C/N0
+report. Each unit is a fixed-latency pipeline that takes one operation
+every cycle and has no backpressure, so the issue schedule can place
+every operation on an exact cycle. An operation presented with
+``in_valid_i`` high in cycle ``n`` leaves with ``out_valid_o`` high in
+cycle ``n + N``, where ``N`` is the unit's latency below, and every
+operation gives exactly one result. A tag of type ``tag_t`` (a type
+parameter, 8 bits by default) travels with the operation unchanged. The
+valid bits and tags are reset by ``rst_ni``, so an operation in flight
+when ``rst_ni`` is asserted is dropped without a result, and one presented
+while ``rst_ni`` is low is ignored. The results are undefined while
+``out_valid_o`` is low.
+
+=============  =======  ===============================================
+Unit           Latency  Operation
+=============  =======  ===============================================
+CORDIC         17       angle and magnitude of a 24-bit vector
+MAC            4        ``c + round(a * b / 2^s)`` on 64 bits
+Reciprocal     3        leading-one position, mantissa and seed of 1/d
+Logarithm      6        ``10 log10(v)`` in units of 1/256 dB
+=============  =======  ===============================================
+
+All four modules have ``clk_i``, ``rst_ni``, ``in_valid_i``, ``tag_i``,
+``out_valid_o`` and ``tag_o``. Their other ports follow each unit. Signed
+values are two's complement.
+
+CORDIC
+~~~~~~
+
+The CORDIC (``mgb_loop_cordic``) vectors ``(x, y)`` onto the positive x
+axis in 16 unrolled iterations, one per pipeline stage after a pre-step.
+
+=====================  ===  =====  ==========================================
+Port                   Dir  Bits   Meaning
+=====================  ===  =====  ==========================================
+``x_i``                in   24     x, signed
+``y_i``                in   24     y, signed
+``four_quadrant_i``    in   1      1 for atan2 over the whole circle
+``angle_o``            out  16     angle, signed, units of 2^-16 cycle
+``magnitude_o``        out  27     magnitude with the CORDIC gain, never negative
+=====================  ===  =====  ==========================================
+
+Internal values ``x`` and ``y`` are signed 27 bits, and the angle
+accumulator ``z`` is 16 bits and wraps modulo 2^16. The operation is:
+
+#. Pre-step. If ``x < 0``, then ``x := -x`` and ``y := -y``, and
+   ``z := 0x8000`` when ``four_quadrant_i`` is 1 or ``z := 0`` when it is
+   0. If ``x >= 0``, ``z := 0``.
+#. Iterations ``i = 0`` to 15, each from the old values of ``x``, ``y``
+   and ``z``. If ``y >= 0``: ``x := x + (y >>> i)``,
+   ``y := y - (x >>> i)``, ``z := z + A_i``. Otherwise:
+   ``x := x - (y >>> i)``, ``y := y + (x >>> i)``, ``z := z - A_i``.
+   Here ``>>>`` is an arithmetic shift right, which rounds toward minus
+   infinity.
+#. ``angle_o = z`` and ``magnitude_o = x``.
+
+The constants are ``A_i = round(2^16 atan(2^-i) / (2 pi))``:
+
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+i     0     1     2     3     4     5     6     7     8     9     10    11    12    13    14    15
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+A_i   8192  4836  2555  1297  651   326   163   81    41    20    10    5     3     1     1     0
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+
+With ``four_quadrant_i = 1`` the angle is ``atan2(y, x)`` over the whole
+circle (0x8000 stands for half a cycle). With ``four_quadrant_i = 0`` it
+is ``atan(y / x)`` folded into the right half plane, which is what the
+Costas discriminator needs. The magnitude is about
+``1.64676 sqrt(x^2 + y^2)`` and stays below 2^25 for every input, and it
+never decreases from one iteration to the next. The input ``(0, 0)``
+gives magnitude 0 and the angle ``sum(A_i)`` modulo 2^16 (18182), which
+the microprogram must treat as meaningless.
+
+Multiply-accumulate
+~~~~~~~~~~~~~~~~~~~
+
+The MAC (``mgb_loop_mac``) multiplies, scales with rounding and adds.
+
+=============  ===  ====  ==================================================
+Port           Dir  Bits  Meaning
+=============  ===  ====  ==================================================
+``a_i``        in   25    multiplicand, signed
+``b_i``        in   25    multiplier, signed
+``c_i``        in   64    addend, signed
+``shift_i``    in   6     right shift ``s`` of the product, 0 to 63
+``result_o``   out  64    result, signed
+=============  ===  ====  ==================================================
+
+In exact integer arithmetic, with ``P = a * b`` (50 bits, signed):
+
+* ``t = floor((P + 2^(s-1)) / 2^s)`` for ``s > 0``, and ``t = P`` for
+  ``s = 0``
+* ``result_o = (c + t) mod 2^64``, read as a signed 64-bit number
+
+So a product that ends exactly on a half rounds toward plus infinity
+(``a = 3``, ``b = 1``, ``s = 1`` gives ``t = 2``, and ``a = -3`` gives
+``t = -1``). For ``s >= 50`` the term ``t`` is always 0. Nothing
+saturates.
+
+The product is formed from two partial products in the first stage
+(``a`` times the low 13 bits of ``b``, unsigned, and ``a`` times the top
+12 bits, signed), summed in the second, shifted in the third and added to
+``c`` in the fourth. The rounding bit ``P[s-1]`` enters the final add as
+its carry.
+
+Reciprocal seed
+~~~~~~~~~~~~~~~
+
+The reciprocal unit (``mgb_loop_recip``) normalizes a positive operand
+and looks up a first estimate of its reciprocal, which one Newton step on
+the MAC then refines.
+
+================  ===  ====  ====================================================
+Port              Dir  Bits  Meaning
+================  ===  ====  ====================================================
+``operand_i``     in   48    ``d``, unsigned
+``zero_o``        out  1     ``d = 0``
+``position_o``    out  6     ``p``, position of the leading one of ``d``
+``mantissa_o``    out  17    ``m``, unsigned Q1.16, in [2^16, 2^17)
+``seed_o``        out  16    ``r0``, unsigned Q1.15, about ``1 / m``
+================  ===  ====  ====================================================
+
+For ``d > 0``, ``p = floor(log2 d)`` and ``m = floor(d * 2^16 / 2^p)``,
+so ``m`` holds the leading one and the 16 bits below it, with zeros
+filled in below bit 0 of ``d`` when ``p < 16``. The mantissa is therefore
+``d / 2^p`` truncated to 16 fraction bits. The seed is
+``r0 = S[k]`` with ``k = m[15:10]``, the top six fraction bits, and
+``S[k] = round(2^15 / (1 + (k + 1/2) / 64))``, the reciprocal at the
+middle of the segment:
+
+====  =====  =====  =====  =====  =====  =====  =====  =====
+k     +0     +1     +2     +3     +4     +5     +6     +7
+====  =====  =====  =====  =====  =====  =====  =====  =====
+0     32514  32018  31536  31069  30615  30175  29747  29331
+8     28926  28533  28150  27777  27414  27060  26715  26379
+16    26052  25732  25420  25116  24818  24528  24245  23967
+24    23697  23432  23173  22920  22672  22429  22192  21960
+32    21732  21509  21291  21077  20867  20662  20460  20262
+40    20068  19878  19692  19508  19329  19152  18979  18809
+48    18641  18477  18316  18157  18001  17848  17697  17549
+56    17404  17261  17120  16981  16845  16710  16578  16448
+====  =====  =====  =====  =====  =====  =====  =====  =====
+
+For ``d = 0`` the unit gives ``zero_o = 1``, ``p = 0``, ``m = 2^16`` and
+``r0 = S[0]``. The seed's relative error ``|1 - m r0 / 2^31|`` is at most
+0.00776.
+
+The Newton step ``r1 = r0 (2 - m r0)`` takes two MAC operations, and all
+its operands fit the MAC's 25 bits:
+
+#. ``e = 2^24 + round(-(m * r0) / 2^8)``, that is ``a = m``,
+   ``b = -r0``, ``c = 2^24``, ``s = 8``. The result ``e`` is
+   ``2 - m r0`` in Q.23 and lies between 8323703 and 8453632.
+#. ``r1 = round(r0 * e / 2^15)``, that is ``a = r0``, ``b = e``,
+   ``c = 0``, ``s = 15``. The result is ``1 / m`` in Q.23 and lies
+   between 4194272 and 8388104.
+
+Then ``1 / d`` is about ``r1 * 2^-(23 + p)``, so a numerator ``n`` is
+divided by ``d`` with one more MAC operation (``a = n``, ``b = r1``) whose
+shift includes ``23 + p``. Over every mantissa, ``r1 * m * 2^-39 - 1``
+lies between ``-6.01e-5`` and ``+1.7e-7``. The error against ``1 / d``
+itself adds at most ``2^-16`` from the truncation of ``m``.
+
+Logarithm
+~~~~~~~~~
+
+The logarithm unit (``mgb_loop_log``) turns a power or ratio into
+decibels for the C/N0 report.
+
+=============  ===  ====  ===================================================
+Port           Dir  Bits  Meaning
+=============  ===  ====  ===================================================
+``value_i``    in   48    ``v``, unsigned
+``zero_o``     out  1     ``v = 0``
+``level_o``    out  16    ``L``, about ``10 log10(v)``, units of 1/256 dB
+=============  ===  ====  ===================================================
+
+For ``v > 0``, with ``p`` and ``m`` formed from ``v`` exactly as in the
+reciprocal unit and ``f = m - 2^16`` (the 16 fraction bits):
+
+* ``k = f[15:10]`` and ``r = f[9:0]``
+* ``y = T[k] + floor((D[k] * r + 512) / 1024)``, with
+  ``T[k] = round(2^16 log2(1 + k / 64))`` for ``k = 0`` to 64 and
+  ``D[k] = T[k+1] - T[k]``
+* ``X = p * 2^16 + y``, which is ``log2 v`` in units of 2^-16
+* ``L = floor((X * K + 2^25) / 2^26)``, with
+  ``K = round(2^10 * 2560 log10 2) = 789132``
+
+For ``v = 0`` the unit gives ``zero_o = 1`` and ``L = 0``. ``y`` never
+exceeds 65535, and ``L`` is at most 36991 (for ``v = 2^48 - 1``), so
+nothing saturates. The table ``T`` is:
+
+====  =====  =====  =====  =====  =====  =====  =====  =====
+k     +0     +1     +2     +3     +4     +5     +6     +7
+====  =====  =====  =====  =====  =====  =====  =====  =====
+0     0      1466   2909   4331   5732   7112   8473   9814
+8     11136  12440  13727  14996  16248  17484  18704  19909
+16    21098  22272  23433  24579  25711  26830  27936  29029
+24    30109  31178  32234  33279  34312  35334  36346  37346
+32    38336  39316  40286  41246  42196  43137  44068  44990
+40    45904  46809  47705  48593  49472  50344  51207  52063
+48    52911  53751  54584  55410  56229  57040  57845  58643
+56    59434  60219  60997  61769  62534  63294  64047  64794
+64    65536
+====  =====  =====  =====  =====  =====  =====  =====  =====
+
+Against the exact ``2560 log10 v``, ``L`` is never off by more than 0.557
+units (0.0022 dB), of which 0.5 is the final rounding. This figure is
+found by evaluating every mantissa at every position.
+
+Tables
+~~~~~~
+
+The constants ``A_i``, ``S``, ``T`` and ``K`` are generated by
+``rtl/loop/gen_loop_tables.py`` into the package ``mgb_loop_tables_pkg``
+(``rtl/loop/mgb_loop_tables_pkg.sv``), which is committed with the script
+and must be compiled ahead of the units. The script with ``--check``
+compares the committed package with a fresh one, and it also prints the
+seed, Newton-step and logarithm figures given above.
+
+The self-check bench ``dv/tb_loop_arith`` (``make build-tb_loop_arith
+run-tb_loop_arith``) compares every unit bit for bit with an independent
+C++ implementation of these rules, on corner and random operands, with
+random gaps between operations and with resets in mid-traffic. It checks
+each latency and tag, runs every mantissa through the Newton step on two
+chained MACs against the bounds above, and measures the worst logarithm
+error (test ``log_error_bound``).

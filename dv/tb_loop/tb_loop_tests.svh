@@ -1,0 +1,896 @@
+// Tests of the loop testbench
+
+    // ---------------------------------------------------------------- profiles
+
+    // coefficient words for a loop of the given noise bandwidths, from the specification's rules
+    function mgb_loop_profile_t tuned_profile(int p);
+      return profile_for(p);
+    endfunction
+
+    function mgb_loop_profile_t random_profile();
+      mgb_loop_profile_t words;
+      foreach (words.word[k]) words.word[k] = rnd();
+      return legal_profile(words);
+    endfunction
+
+    function void load_tuned_profiles();
+      for (int p = 0; p < NumProfiles; p++) load_profile(p, tuned_profile(p));
+    endfunction
+
+    // ---------------------------------------------------------------- visits
+
+    function bit queued(int c);
+      foreach (send_q[k]) if (int'(send_q[k].item.rec.record.header.channel) == c) return 1'b1;
+      if (item_valid && int'(item.rec.record.header.channel) == c) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // a channel whose next visit can be built now, -1 when none
+    function int free_channel(int channels[$]);
+      int start;
+      int c;
+      start = int'(rnd() % channels.size());
+      for (int k = 0; k < channels.size(); k++) begin
+        c = channels[(start + k) % channels.size()];
+        if (!command_outstanding(c) && !queued(c)) return c;
+      end
+      return -1;
+    endfunction
+
+    typedef enum int {
+      VisitNormal,
+      VisitInvalid,
+      VisitSaturated,
+      VisitCommit,
+      VisitModeChange,
+      VisitMeasOnly,
+      VisitRandomTaps
+    } visit_e;
+
+    int gap_max = 0;
+    bit meas_often = 1'b0;
+    bit events_often = 1'b0;
+    bit random_tap_values = 1'b0;
+
+    function int gap();
+      if (gap_max == 0) return 0;
+      return int'(rnd() % (gap_max + 1));
+    endfunction
+
+    function void push_events(int c);
+      mgb_event_e codes[5] = '{
+          EvCommandApplied, EvCommandStale, EvBlockLost, EvChannelError, EvLoopMode
+      };
+      int n;
+      n = events_often ? int'(rnd_range(0, 2)) : ((rnd() % 8 == 0) ? 1 : 0);
+      for (int k = 0; k < n; k++) push(event_item(c, codes[rnd() % 5]), gap());
+    endfunction
+
+    function taps_t visit_taps(int c);
+      if (random_tap_values || chans[c].plant == null) return random_taps();
+      return plant_taps(c);
+    endfunction
+
+    // one visit of channel c in the correlator's item order
+    function void make_visit(int c, visit_e kind);
+      taps_t t;
+      logic [7:0] flags;
+      bit first;
+      first = 1'b1;
+      if (!chans[c].initialized) begin
+        push(init_item(c), gap(), 1'b1);
+        first = 1'b0;
+      end
+      case (kind)
+        VisitCommit: begin
+          // truncated dump of the old track, then the new track's loop-init
+          if (rnd() % 4 != 0) begin
+            t = visit_taps(c);
+            push(dump_item(c, 8'h04 | 8'(rnd() & 3), t), gap(), first);
+            first = 1'b0;
+          end
+          chans[c].generation++;
+          chans[c].profile = int'(rnd() % NumProfiles);
+          if (rnd() % 3 == 0) chans[c].hw_loop = !chans[c].hw_loop;
+          if (chans[c].plant != null) make_plant(c, real'(int'(rnd() % 8001) - 4000), 0.0, 0.0, 45.0);
+          push(init_item(c), gap(), first);
+          push(event_item(c, EvCommitApplied), gap());
+        end
+        VisitModeChange: begin
+          chans[c].generation++;
+          chans[c].hw_loop = !chans[c].hw_loop;
+          if (chans[c].hw_loop) begin
+            push(init_item(c), gap(), first);
+            first = 1'b0;
+          end
+          if (rnd() % 2 == 0) begin
+            t = visit_taps(c);
+            push(dump_item(c, 8'h00, t), gap(), first);
+            first = 1'b0;
+          end
+          push(event_item(c, EvLoopMode), gap(), first);
+        end
+        VisitMeasOnly: begin
+          push(meas_item(c), gap(), first);
+          push_events(c);
+        end
+        default: begin
+          t = visit_taps(c);
+          flags = 8'h00;
+          if (kind == VisitInvalid) flags = 8'h01 | 8'(rnd() & 2);
+          if (kind == VisitSaturated) begin
+            flags = 8'h02;
+            if (rnd() % 2 == 0) foreach (t[k]) t[k] = (t[k] < 0) ? -(1 << 27) : (1 << 27) - 1;
+          end
+          if (kind == VisitRandomTaps) t = random_taps();
+          push(dump_item(c, flags, t), gap(), first);
+          if (meas_often ? (rnd() % 2 == 0) : (rnd() % 6 == 0)) push(meas_item(c), gap());
+          push_events(c);
+        end
+      endcase
+    endfunction
+
+    function visit_e random_visit();
+      int r;
+      r = int'(rnd() % 100);
+      if (r < 60) return VisitNormal;
+      if (r < 68) return VisitInvalid;
+      if (r < 74) return VisitSaturated;
+      if (r < 80) return VisitCommit;
+      if (r < 86) return VisitModeChange;
+      if (r < 92) return VisitMeasOnly;
+      return VisitRandomTaps;
+    endfunction
+
+    // visits of the given channels, built only when the previous command of a channel is back
+    task automatic traffic(int visits, int channels[$], bit random_kinds = 1'b1);
+      int c;
+      for (int v = 0; v < visits; v++) begin
+        c = -1;
+        while (c < 0 || send_q.size() > 3) begin
+          @(posedge clk);
+          c = free_channel(channels);
+        end
+        make_visit(c, random_kinds ? random_visit() : VisitNormal);
+      end
+      drain();
+    endtask
+
+    function void setup_channels(int channels[$], bit hw, bit plants);
+      foreach (channels[k]) begin
+        chans[channels[k]].hw_loop = hw;
+        chans[channels[k]].profile = channels[k] % NumProfiles;
+        chans[channels[k]].int_periods = 1;
+        if (plants) begin
+          make_plant(channels[k], real'(int'(rnd() % 8001) - 4000),
+                     real'(int'(rnd() % 101) - 50), real'(int'(rnd() % 61) - 30) / 100.0, 45.0);
+        end else begin
+          chans[channels[k]].carrier_rate = rnd();
+          chans[channels[k]].code_rate = 32'd107_270_000 + (rnd() % 20_000);
+        end
+      end
+    endfunction
+
+    // ---------------------------------------------------------------- directed tests
+
+    task automatic test_init_dump();
+      int channels[$] = '{3};
+      check_profile_examples();
+      load_tuned_profiles();
+      for (int p = 0; p < NumProfiles; p++) begin
+        chans[3].profile = p;
+        setup_channels(channels, 1'b1, 1'b1);
+        chans[3].profile = p;
+        chans[3].initialized = 1'b0;
+        traffic(24, channels, 1'b0);
+      end
+    endtask
+
+    task automatic test_flags();
+      int channels[$] = '{0, 1, 62, 63};
+      visit_e kinds[4] = '{VisitNormal, VisitInvalid, VisitSaturated, VisitCommit};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      chans[1].hw_loop = 1'b0;
+      chans[62].hw_loop = 1'b0;
+      for (int round = 0; round < 12; round++) begin
+        foreach (kinds[k]) begin
+          foreach (channels[j]) begin
+            while (command_outstanding(channels[j]) || queued(channels[j])) @(posedge clk);
+            make_visit(channels[j], kinds[k]);
+            // a valid dump right after the short path
+            while (command_outstanding(channels[j]) || queued(channels[j])) @(posedge clk);
+            make_visit(channels[j], VisitNormal);
+          end
+        end
+      end
+      drain();
+    endtask
+
+    task automatic test_records();
+      int channels[$] = '{5, 6, 7, 40};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      chans[6].hw_loop = 1'b0;
+      meas_often = 1'b1;
+      events_often = 1'b1;
+      traffic(120, channels);
+      for (int k = 0; k < 40; k++) begin
+        make_visit(channels[k % 4], VisitMeasOnly);
+        drain();
+      end
+    endtask
+
+    task automatic test_profiles();
+      int channels[$] = '{8, 9, 10, 11, 12, 13, 14, 15};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      traffic(240, channels, 1'b0);
+      for (int p = 0; p < NumProfiles; p++) begin
+        load_profile(p, random_profile());
+      end
+      random_tap_values = 1'b1;
+      traffic(160, channels, 1'b0);
+    endtask
+
+    // dumps of distinct channels offered back to back: spacing and latency at full rate
+    task automatic test_back_to_back();
+      int channels[$];
+      taps_t t;
+      for (int c = 0; c < 16; c++) channels.push_back(c * 4 + 1);
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      foreach (channels[k]) push(init_item(channels[k]));
+      for (int round = 0; round < 12; round++) begin
+        foreach (channels[k]) begin
+          t = plant_taps(channels[k]);
+          push(dump_item(channels[k], 8'h00, t), 0, 1'b1);
+        end
+      end
+      // mixed kinds back to back
+      for (int round = 0; round < 6; round++) begin
+        foreach (channels[k]) begin
+          t = plant_taps(channels[k]);
+          push(dump_item(channels[k], (k % 5 == 0) ? 8'h01 : 8'h00, t), 0, 1'b1);
+          if (k % 3 == 0) push(meas_item(channels[k]));
+          if (k % 4 == 0) push(event_item(channels[k], EvCommandStale));
+        end
+      end
+      drain();
+      if (worst_dump_spacing == 0) fail("no back-to-back dumps measured");
+    endtask
+
+    // the same channel in consecutive items: state written by one item and read by the next
+    task automatic test_hazards();
+      int channels[$] = '{20, 21};
+      taps_t t;
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      for (int round = 0; round < 16; round++) begin
+        // init then dump
+        chans[20].generation++;
+        push(init_item(20));
+        t = plant_taps(20);
+        push(dump_item(20, 8'h00, t));
+        // dump then measurement of its visit
+        t = plant_taps(20);
+        push(dump_item(20, 8'h00, t), 0, 1'b1);
+        push(meas_item(20));
+        // truncated dump then the commit's init
+        t = plant_taps(20);
+        push(dump_item(20, 8'h04, t), 0, 1'b1);
+        chans[20].generation++;
+        chans[20].profile = round % NumProfiles;
+        push(init_item(20));
+        push(meas_item(20));
+        // two inits in a row, then a dump of the other channel and one of this
+        push(init_item(21), 0, 1'b1);
+        chans[21].generation++;
+        push(init_item(21));
+        t = plant_taps(20);
+        push(dump_item(20, 8'h00, t), 0, 1'b1);
+        t = plant_taps(21);
+        push(dump_item(21, 8'h00, t));
+        drain();
+      end
+    endtask
+
+    task automatic test_backpressure();
+      int channels[$] = '{2, 17, 33, 50, 51};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      chans[33].hw_loop = 1'b0;
+      backpressure_permille = 300;
+      meas_often = 1'b1;
+      traffic(150, channels);
+      backpressure_permille = 700;
+      traffic(80, channels);
+      backpressure_permille = 0;
+    endtask
+
+    task automatic test_random_taps();
+      int channels[$] = '{4, 24, 44};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b0);
+      random_tap_values = 1'b1;
+      traffic(200, channels);
+    endtask
+
+    // reset with items in flight, then an item in the first cycle after the reset
+    task automatic test_reset_mid();
+      int channels[$] = '{1, 2, 3, 4};
+      taps_t t;
+      load_tuned_profiles();
+      for (int round = 0; round < 6; round++) begin
+        setup_channels(channels, 1'b1, 1'b1);
+        foreach (channels[k]) chans[channels[k]].initialized = 1'b0;
+        backpressure_permille = (round % 2 == 0) ? 0 : 400;
+        fork
+          traffic(20, channels);
+        join_none
+        wait_cycles(int'(rnd_range(30, 600)));
+        disable fork;
+        // items in flight are lost with the reset, and the loop state must be set again
+        rst_n <= 1'b0;
+        offer_in_reset = 1'b1;
+        send_q.delete();
+        flush_port = 1'b1;
+        @(posedge clk);
+        expect_recs.delete();
+        expect_cmds.delete();
+        model.reset();
+        foreach (chans[c]) chans[c].initialized = 1'b0;
+        push(init_item(1));
+        t = plant_taps(1);
+        push(dump_item(1, 8'h00, t));
+        wait_cycles(int'(rnd_range(1, 5)));
+        rst_n <= 1'b1;
+        @(posedge clk);
+        offer_in_reset = 1'b0;
+        backpressure_permille = 0;
+        drain();
+        last_accept_kind = -1;
+        idle_failed = 1'b0;
+      end
+      traffic(40, channels);
+    endtask
+
+    // ---------------------------------------------------------------- closed loop
+
+    real lock_phase = 0.06;      // cycles, Costas ambiguity folded
+    real lock_freq = 1.0;        // Hz, mean
+    real lock_code = 0.06;       // chips
+
+    function real abs_real(real value);
+      return value < 0.0 ? -value : value;
+    endfunction
+
+    function real fold_costas(real phase);
+      real p;
+      p = phase;
+      while (p > 0.25) p -= 0.5;
+      while (p < -0.25) p += 0.5;
+      return p;
+    endfunction
+
+    // runs a hardware-loop channel against the plant and reports whether it ends in lock: the
+    // phase and code errors stay small after the settling dumps, the mean frequency error is
+    // below 1 Hz, and the engine's own status shows PLL and code lock
+    // From probe_from on, every dump is followed by a measurement and every seventh dump is
+    // invalid, so that short paths meet every bit position once bit sync is reached. The error
+    // statistics stop there, and the lock flags are read at the end.
+    task automatic closed_loop(int c, int dumps, int settle, int invalid_from = -1,
+                               int invalid_to = -1, output bit locked, input int probe_from = -1);
+      taps_t t;
+      real phase, freq, code;
+      real worst_phase, worst_code, freq_sum;
+      int count;
+      logic [63:0] status;
+      worst_phase = 0.0;
+      worst_code = 0.0;
+      freq_sum = 0.0;
+      for (int k = 0; k < dumps; k++) begin
+        count = command_count[c];
+        t = plant_taps(c);
+        push(dump_item(c, ((k >= invalid_from && k < invalid_to) ||
+                              (probe_from >= 0 && k >= probe_from && k % 7 == 0)) ? 8'h01 : 8'h00,
+                       t));
+        if (probe_from >= 0 && k >= probe_from) push(meas_item(c));
+        while (command_count[c] == count) @(posedge clk);
+        if (last_command[c].has_command) begin
+          chans[c].carrier_rate = last_command[c].carrier_rate;
+          chans[c].code_rate = last_command[c].code_rate;
+          plant_nco(chans[c].plant, last_command[c].carrier_rate, last_command[c].code_rate, 2);
+        end
+        plant_errors(chans[c].plant, phase, freq, code);
+        if (verbose && k % 50 == 0) begin
+          $display("  dump %0d: phase %f cycles, frequency %f Hz, code %f chips", k, phase, freq,
+                   code);
+        end
+        if (k >= settle && (probe_from < 0 || k < probe_from)) begin
+          if (abs_real(fold_costas(phase)) > worst_phase) worst_phase = abs_real(fold_costas(phase));
+          if (abs_real(code) > worst_code) worst_code = abs_real(code);
+          freq_sum += freq;
+        end
+      end
+      push(meas_item(c));
+      drain();
+      status = last_status[c];
+      freq_sum = freq_sum / (((probe_from < 0) ? dumps : probe_from) - settle);
+      locked = worst_phase < lock_phase && abs_real(freq_sum) < lock_freq && worst_code < lock_code &&
+          status[16] && status[17];
+      $display(
+          "  channel %0d from dump %0d: worst phase %f cycles, mean frequency %f Hz, worst code %f chips, PLL lock %0d, code lock %0d, C/N0 %f dB-Hz",
+          c, settle, worst_phase, freq_sum, worst_code, status[16], status[17],
+          real'(status[15:0]) / 256.0);
+    endtask
+
+    task automatic test_closed_loop();
+      bit locked;
+      int channels[$] = '{7};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      chans[7].profile = pull_in_profile;
+      make_plant(7, 1200.0, 200.0, 0.3, 45.0);
+      push(init_item(7));
+      closed_loop(7, 1800, 1000, -1, -1, locked, 1500);
+      if (!locked) fail("no lock from 200 Hz and 0.3 chip");
+      if (!last_status[7][18]) fail("no bit sync, so the short paths met no bit edge");
+    endtask
+
+    // invalid dumps during the FLL pull-in (finding R5)
+    task automatic test_overflow_pullin();
+      bit locked;
+      int channels[$] = '{9};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      chans[9].profile = pull_in_profile;
+      make_plant(9, -2500.0, -200.0, -0.3, 45.0);
+      push(init_item(9));
+      closed_loop(9, 1500, 1000, 6, 8, locked);
+      if (!locked) fail("no lock with invalid dumps during pull-in");
+    endtask
+
+    // a locked channel handed over to another Doppler by a commit (finding R2)
+    task automatic test_handover();
+      bit locked;
+      taps_t t;
+      int channels[$] = '{12};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      chans[12].profile = pull_in_profile;
+      make_plant(12, 3000.0, 20.0, 0.1, 45.0);
+      push(init_item(12));
+      closed_loop(12, 600, 400, -1, -1, locked);
+      if (!locked) fail("first track did not lock");
+      t = plant_taps(12);
+      push(dump_item(12, 8'h04, t));
+      chans[12].generation++;
+      make_plant(12, -4000.0, 150.0, -0.2, 45.0);
+      push(init_item(12));
+      closed_loop(12, 1500, 1000, -1, -1, locked);
+      if (!locked) fail("no lock after the handover");
+    endtask
+
+    // software loops by host commands, then a switch to hardware loops from the current rates
+    task automatic test_mode_switch();
+      bit locked;
+      taps_t t;
+      int channels[$] = '{30};
+      load_tuned_profiles();
+      setup_channels(channels, 1'b0, 1'b1);
+      chans[30].profile = pull_in_profile;
+      make_plant(30, 1500.0, 3.0, 0.05, 45.0);
+      push(init_item(30));
+      for (int k = 0; k < 30; k++) begin
+        t = plant_taps(30);
+        push(dump_item(30, 8'h00, t));
+      end
+      drain();
+      // the change to hardware loops starts the filters from the channel's current rates
+      chans[30].generation++;
+      chans[30].hw_loop = 1'b1;
+      push(init_item(30));
+      closed_loop(30, 900, 600, -1, -1, locked);
+      if (!locked) fail("no lock after the switch to hardware loops");
+      // a dump in flight when the mode changes back keeps its old generation
+      t = plant_taps(30);
+      push(dump_item(30, 8'h00, t));
+      chans[30].generation++;
+      chans[30].hw_loop = 1'b0;
+      push(event_item(30, EvLoopMode));
+      t = plant_taps(30);
+      push(dump_item(30, 8'h00, t), 0, 1'b1);
+      drain();
+    endtask
+
+    task automatic test_random(int unsigned seed_value);
+      int channels[$];
+      int n;
+      n = int'(rnd_range(2, 24));
+      for (int k = 0; k < n; k++) channels.push_back(int'(rnd() % Channels));
+      for (int p = 0; p < NumProfiles; p++) begin
+        load_profile(p, (rnd() % 3 == 0) ? random_profile() : tuned_profile(p));
+      end
+      setup_channels(channels, 1'b1, rnd() % 4 != 0);
+      foreach (channels[k]) chans[channels[k]].hw_loop = rnd() % 4 != 0;
+      gap_max = int'(rnd() % 3 == 0 ? rnd_range(1, 60) : 0);
+      backpressure_permille = (rnd() % 2 == 0) ? 0 : rnd_range(50, 500);
+      meas_often = rnd() % 2 == 0;
+      events_often = rnd() % 2 == 0;
+      traffic(long_run ? 3000 : 400, channels);
+    endtask
+
+    // ---------------------------------------------------------------- bit sync and FLL corners
+
+    // the tracking profile with other bit fields, and a lock fraction of 0 so that the PLL lock
+    // flag is set by any prompt with |I| >= |Q|
+    function mgb_loop_profile_t bit_profile(int bit_period, int threshold);
+      mgb_loop_profile_t words;
+      words = profile_for(0);
+      words.word[4][7:3] = 5'(bit_period);
+      words.word[4][11:8] = 4'(threshold);
+      words.word[4][23:18] = 6'd0;
+      return words;
+    endfunction
+
+    function taps_t prompt_taps(int i, int q);
+      taps_t t;
+      foreach (t[k]) t[k] = 0;
+      t[2] = i / 2;
+      t[3] = q / 2;
+      t[4] = i;
+      t[5] = q;
+      t[6] = i / 2;
+      t[7] = q / 2;
+      return t;
+    endfunction
+
+    // one dump, waiting for its command
+    task automatic dump_and_wait(int c, logic [7:0] flags, taps_t t, output mgb_loop_cmd_t got);
+      int count;
+      count = command_count[c];
+      push(dump_item(c, flags, t));
+      while (command_count[c] == count) @(posedge clk);
+      got = last_command[c];
+    endtask
+
+    // the loop status that a measurement record of the channel shows now
+    task automatic read_status(int c, output logic [63:0] status);
+      push(meas_item(c));
+      drain();
+      status = last_status[c];
+    endtask
+
+    function void check_align(int c, int k, mgb_loop_cmd_t got, bit align, int int_count);
+      if (got.align != align || (align && int'(got.int_count) != int_count)) begin
+        fail($sformatf("channel %0d dump %0d: align %0d int_count %0d, expected align %0d%s", c, k,
+                       got.align, got.int_count, align,
+                       align ? $sformatf(" int_count %0d", int_count) : ""));
+      end
+    endfunction
+
+    function void check_bits(int c, string when, logic [63:0] status, int bit_edge, int bit_count,
+                             bit data_bit, bit data_valid);
+      if (!status[18] || int'(status[44:40]) != bit_edge || int'(status[31:24]) != bit_count ||
+          status[19] != data_bit || status[20] != data_valid) begin
+        fail($sformatf(
+             "channel %0d %s: sync %0d edge %0d bits %0d data %0d valid %0d, expected %s",
+             c, when, status[18], status[44:40], status[31:24], status[19], status[20],
+             $sformatf("sync 1 edge %0d bits %0d data %0d valid %0d", bit_edge, bit_count,
+                       data_bit, data_valid)));
+      end
+    endfunction
+
+    // Nb = 4, N = 1 and H = 2, with the bits starting at dumps 3, 7, 11 and so on after the
+    // loop-init: the first dump has position 0, the sign changes are counted at position 2,
+    // and the second of them (dump 7) declares sync with the edge at 2 and int_count 1
+    function int early_sign(int k);
+      return (((k + 1) / 4) % 2 == 0) ? 1 : -1;
+    endfunction
+
+    // The dump that declares bit sync is the first integration of its bit, so its prompt is the
+    // first term of the bit sum. Here it outweighs the other three integrations of the bit,
+    // which have the other sign, so the first data bit shows whether it was counted.
+    task automatic test_sync_first_term();
+      int channels[$] = '{44, 45};
+      mgb_loop_cmd_t got;
+      logic [63:0] status;
+      int sign;
+      int signs[4];
+      load_tuned_profiles();
+      load_profile(6, bit_profile(4, 2));
+      load_profile(7, bit_profile(2, 2));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[44].profile = 6;
+      chans[45].profile = 7;
+      chans[45].int_periods = 2;
+
+      push(init_item(44));
+      for (int k = 0; k < 8; k++) begin
+        dump_and_wait(44, 8'h00, prompt_taps(early_sign(k) * 100_000, 0), got);
+        check_align(44, k, got, k == 7, 1);
+      end
+      for (int k = 8; k < 11; k++) begin
+        dump_and_wait(44, 8'h00, prompt_taps(-1000, 0), got);
+        check_align(44, k, got, 1'b0, 0);
+      end
+      read_status(44, status);
+      check_bits(44, "after the first bit", status, 2, 1, 1'b0, 1'b1);
+
+      // four more bits of random sign, each complete at position 2
+      foreach (signs[b]) signs[b] = (rnd() % 2 == 0) ? 1 : -1;
+      for (int k = 11; k < 27; k++) begin
+        sign = signs[(k - 11) / 4];
+        dump_and_wait(44, 8'h00, prompt_taps(sign * int'(rnd_range(20_000, 90_000)), 0), got);
+        check_align(44, k, got, 1'b0, 0);
+        if ((k - 11) % 4 == 3) begin
+          read_status(44, status);
+          check_bits(44, $sformatf("after bit %0d", (k - 11) / 4 + 2), status, 2, (k - 11) / 4 + 2,
+                     sign < 0, 1'b1);
+        end
+      end
+
+      // Nb = N = 2: every dump is a whole bit, so the declaring dump (the second sign change,
+      // dump 2) completes its bit alone and its prompt decides the data bit
+      push(init_item(45));
+      for (int k = 0; k < 3; k++) begin
+        dump_and_wait(45, 8'h00, prompt_taps((k % 2 == 0) ? -60_000 : 60_000, 0), got);
+        check_align(45, k, got, k == 2, 2);
+      end
+      read_status(45, status);
+      check_bits(45, "after the declaring dump", status, 0, 1, 1'b1, 1'b1);
+    endtask
+
+    // Before sync the bad mark stays zero, so short paths during the histogram count leave the
+    // first bit valid. Once in sync a short path makes its bit invalid and no other.
+    task automatic test_bad_before_sync();
+      int channels[$] = '{46};
+      mgb_loop_cmd_t got;
+      logic [63:0] status;
+      logic [7:0] flags;
+      load_tuned_profiles();
+      load_profile(6, bit_profile(4, 2));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[46].profile = 6;
+
+      push(init_item(46));
+      for (int k = 0; k < 11; k++) begin
+        flags = 8'h00;
+        if (k == 1) flags = 8'h01;
+        if (k == 5) flags = 8'h03;
+        dump_and_wait(46, flags, prompt_taps(((k < 7) ? early_sign(k) : 1) * 100_000, 0), got);
+        check_align(46, k, got, k == 7, 1);
+      end
+      read_status(46, status);
+      check_bits(46, "after the first bit", status, 2, 1, 1'b0, 1'b1);
+
+      // an invalid dump in the second bit, none in the third
+      for (int k = 11; k < 19; k++) begin
+        dump_and_wait(46, (k == 12) ? 8'h01 : 8'h00, prompt_taps(-80_000, 0), got);
+        if (k == 14) begin
+          read_status(46, status);
+          check_bits(46, "after the bit with a short path", status, 2, 2, 1'b1, 1'b0);
+        end
+      end
+      read_status(46, status);
+      check_bits(46, "after the next bit", status, 2, 3, 1'b1, 1'b1);
+    endtask
+
+    // FLL normalization where CROSS or DOT is exactly -2^n: the one's complement needs one bit
+    // fewer than the absolute value, so the shift k and the angle differ between the two
+    typedef struct {
+      int i_old;
+      int q_old;
+      int i_new;
+      int q_new;
+    } prompt_pair_t;
+
+    task automatic test_fll_normalize();
+      int channels[$] = '{50};
+      mgb_loop_cmd_t got;
+      prompt_pair_t pairs[8] = '{
+          '{512, 0, 1679, -8192},
+          '{512, 0, 1199, -16384},
+          '{2048, 0, -1214, -8192},
+          '{8, 0, -1959, -524288},
+          '{512, 0, -16384, 373},
+          '{512, 0, -8192, 1259},
+          '{16, 0, -524288, 551},
+          '{0, 8, 1959, -524288}
+      };
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[50].profile = pull_in_profile;
+      foreach (pairs[p]) begin
+        chans[50].generation++;
+        push(init_item(50));
+        dump_and_wait(50, 8'h00, prompt_taps(pairs[p].i_old, pairs[p].q_old), got);
+        drain();
+        if (last_results[50][63:48] != 16'd0) begin
+          fail($sformatf("pair %0d: FLL result on the first update", p));
+        end
+        dump_and_wait(50, 8'h00, prompt_taps(pairs[p].i_new, pairs[p].q_new), got);
+        drain();
+        if (last_results[50][63:48] == 16'd0) fail($sformatf("pair %0d: no FLL result", p));
+      end
+    endtask
+
+    // ---------------------------------------------------------------- profile writes
+
+    bit profile_writer_on = 1'b0;
+    int profile_writes = 0;
+
+    // single-word writes of random legal values to the given profiles, as the host makes them
+    task automatic write_profiles(int allowed[$]);
+      mgb_loop_profile_t words;
+      mgb_loop_profile_t fresh;
+      int p;
+      int k;
+      while (profile_writer_on) begin
+        wait_cycles(int'(rnd_range(1, 30)));
+        p = allowed[rnd() % allowed.size()];
+        k = int'(rnd() % 8);
+        fresh = random_profile();
+        words = profiles[p];
+        words.word[k] = fresh.word[k];
+        load_profile(p, words);
+        profile_writes++;
+      end
+    endtask
+
+    // The specification leaves open when a write to a profile in use takes effect, so only
+    // profiles that no hardware-loop channel uses are written here, during traffic on the
+    // others. Then one channel moves to a rewritten profile with a loop-init, as a commit does.
+    task automatic test_profile_writes();
+      int channels[$] = '{8, 17};
+      int first_writes[$] = '{2, 3, 4, 5, 6, 7};
+      int later_writes[$] = '{1, 2, 3, 4, 5, 7};
+      taps_t t;
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      profile_writes = 0;
+      profile_writer_on = 1'b1;
+      fork
+        write_profiles(first_writes);
+      join_none
+      traffic(150, channels, 1'b0);
+      profile_writer_on = 1'b0;
+      wait fork;
+
+      // channel 8 to profile 6 and channel 17 to profile 0, each by a truncated dump and a
+      // loop-init, then writes to every profile but 0 and 6
+      foreach (channels[k]) begin
+        t = plant_taps(channels[k]);
+        push(dump_item(channels[k], 8'h04, t), 0, 1'b1);
+        chans[channels[k]].generation++;
+        chans[channels[k]].profile = (k == 0) ? 6 : 0;
+        push(init_item(channels[k]));
+      end
+      drain();
+      profile_writer_on = 1'b1;
+      fork
+        write_profiles(later_writes);
+      join_none
+      traffic(150, channels, 1'b0);
+      profile_writer_on = 1'b0;
+      wait fork;
+      if (profile_writes < 100) fail($sformatf("only %0d profile writes", profile_writes));
+    endtask
+
+    // ---------------------------------------------------------------- test list
+
+    localparam int NumDirected = 17;
+    localparam int RandomTest = 99;
+    string test_names[NumDirected] = '{
+        "init_dump",
+        "flags",
+        "records",
+        "profiles",
+        "back_to_back",
+        "hazards",
+        "backpressure",
+        "random_taps",
+        "reset_mid",
+        "closed_loop",
+        "overflow_pullin",
+        "handover",
+        "mode_switch",
+        "sync_first_term",
+        "bad_before_sync",
+        "fll_normalize",
+        "profile_writes"
+    };
+    string only_test = "";
+
+    task automatic dispatch(int id, int unsigned seed_value);
+      case (id)
+        0: test_init_dump();
+        1: test_flags();
+        2: test_records();
+        3: test_profiles();
+        4: test_back_to_back();
+        5: test_hazards();
+        6: test_backpressure();
+        7: test_random_taps();
+        8: test_reset_mid();
+        9: test_closed_loop();
+        10: test_overflow_pullin();
+        11: test_handover();
+        12: test_mode_switch();
+        13: test_sync_first_term();
+        14: test_bad_before_sync();
+        15: test_fll_normalize();
+        16: test_profile_writes();
+        default: test_random(seed_value);
+      endcase
+    endtask
+
+    function void clear_options();
+      gap_max = 0;
+      meas_often = 1'b0;
+      events_often = 1'b0;
+      random_tap_values = 1'b0;
+      backpressure_permille = 0;
+      offer_in_reset = 1'b0;
+      worst_latency_test = 0;
+      foreach (command_count[c]) command_count[c] = 0;
+    endfunction
+
+    task automatic run_test(int id, int unsigned seed_value);
+      longint unsigned cycles;
+      int assertion_errors;
+      test_name = (id == RandomTest) ? $sformatf("random_seed%0d", seed_value) : test_names[id];
+      seed(seed_value);
+      clear_options();
+      reset_bench();
+      test_errors = 0;
+      watchdog_fired = 1'b0;
+      watchdog_limit = 3_000_000;
+      test_start = cycle;
+      records_seen = 0;
+      commands_seen = 0;
+      assertion_errors = tb_error_count();
+      fork
+        begin
+          dispatch(id, seed_value);
+        end
+        begin
+          while (cycle - test_start < watchdog_limit) @(posedge clk);
+          watchdog_fired = 1'b1;
+        end
+      join_any
+      disable fork;
+      cycles = cycle - test_start;
+      if (watchdog_fired) fail($sformatf("cycle watchdog expired after %0d cycles", watchdog_limit));
+      assertion_errors = tb_error_count() - assertion_errors;
+      if (assertion_errors != 0) fail($sformatf("%0d assertion failures", assertion_errors));
+      if (records_seen == 0 && commands_seen == 0) fail("no output seen");
+      if (test_errors == 0) begin
+        total_passed++;
+        $display("PASS %s (%0d cycles, %0d records, %0d commands, worst command latency %0d)",
+                 test_name, cycles, records_seen, commands_seen, worst_latency_test);
+      end else begin
+        total_failed++;
+        $display("FAIL %s (%0d errors, %0d cycles)", test_name, test_errors, cycles);
+      end
+    endtask
+
+    task main();
+      int unsigned random_seeds;
+      long_run = $test$plusargs("long");
+      verbose  = $test$plusargs("verbose");
+      if (!$value$plusargs("test=%s", only_test)) only_test = "";
+      random_seeds = long_run ? 12 : 3;
+      for (int k = 0; k < NumDirected; k++) begin
+        if (only_test == "" || only_test == test_names[k]) run_test(k, 100 + k);
+      end
+      for (int s = 1; s <= random_seeds; s++) begin
+        if (only_test == "" || only_test == "random") run_test(RandomTest, s);
+      end
+      $display("worst dump-to-command latency %0d cycles (limit %0d)", worst_latency, CommandLimit);
+      foreach (worst_spacing[key]) $display("worst accept spacing %s: %0d cycles", key,
+                                            worst_spacing[key]);
+      $display("%0d passed, %0d failed", total_passed, total_failed);
+      tb_exit((total_failed == 0 && total_passed > 0) ? 0 : 1);
+    endtask
