@@ -33,8 +33,10 @@ export CORNERS = WC BC
 # RAM macros
 # These are the shapes that the RAM wrappers build for the default
 # configuration: sample ring, channel context, record queue and code memory,
-# channel configuration, and NCO commands.
-MGB_MACROS = fakeram_256x64 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64
+# channel configuration and acquisition results, NCO commands, and the
+# acquisition engine's snapshot, code spectrum, sums and FFT delay lines.
+MGB_MACROS = fakeram_256x64 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 \
+  fakeram7_2048x39 fakeram_256x128 fakeram7_128x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(MGB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MGB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

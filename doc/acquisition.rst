@@ -1,0 +1,570 @@
+Acquisition engine
+==================
+
+The acquisition engine looks for signals in a 4 ms snapshot of the sample
+stream. The capture decimates the stream to 2,048 points per millisecond.
+Then, for each code, Doppler bin and 1 ms block, the engine mixes the block
+down by the bin frequency, transforms it, multiplies it by the conjugate
+spectrum of the code and transforms it back. One pass gives the circular
+correlation of the block with the code at all 2,048 lags. The squared
+magnitudes of the four blocks are summed cell by cell, and the sums of the
+last block stream through a peak tracker that keeps the four largest
+separated peaks and the mean cell value.
+
+::
+
+   snapshot RAM -> mixer ------+
+                               +--> forward FFT --+--> code-spectrum RAM
+   replica generator ----------+                  |            |
+                                                  v            v
+                                                multiply by conj(C)
+                                                         |
+                                                         v
+                                                    inverse FFT --> |z|² --> sums --> peak tracker
+
+The search is one pipeline that takes one point per core cycle. Each code's
+spectrum is made first, by the replica generator feeding the same forward
+FFT, and written to the code-spectrum RAM. The search then runs bin by bin
+and, inside a bin, block by block. Codes longer than a block are searched
+segment by segment (see `Segment search`_).
+
+A point is one decimated sample at 2.048 Msps, a block is 2,048 points
+(1 ms), and a cell is one lag in one Doppler bin. The NumPy model in
+``dv/acq`` follows every rule below, and ``make acq-model`` measures its
+loss and detection rate (see `Loss and detection`_).
+
+Capture
+-------
+
+A capture is armed with a start block ``B``, a decimation ``D`` and a
+requantization shift ``k``. ``D`` is the sample rate over 2.048 MHz (20 at
+40.96 Msps) and may be 1 to 31. From word ``64B`` of the ingest word
+stream on, the capture sums the levels of ``D`` consecutive samples, for I
+and Q separately:
+
+``S[m] = sum of (2c + 1) over samples 512B + mD to 512B + mD + D - 1``
+
+for points ``m = 0`` to 8,191. ``S`` lies in ``-15D .. 15D``, which is 10
+bits at D = 20. The stored code is
+
+``q[m] = clamp(S[m] >> (k + 1), -8, 7)``
+
+with an arithmetic shift, and it stands for the level ``2q + 1`` like a
+front-end code. In other words, the front end's own quantizer is applied to
+``S / 2^k``. The snapshot RAM (2,048 × 32) holds four points a word, point
+``4w + j`` in bits ``8j + 7`` to ``8j`` of word ``w`` with the I code in
+the upper four bits. The start index ``512B`` is recorded with the
+snapshot.
+
+With the front-end noise at its usual loading of about 6 levels rms per
+component, ``S`` has about 27 levels rms at D = 20, and k = 2 stores it at
+about 6.5 levels, the same loading again. Software picks ``k`` so that
+``S / 2^k`` has about 6 levels rms. The choice matters, because a shift
+one step too small clips many points and one step too large leaves only
+the inner levels:
+
+=====  ===============================  ======================  ==============================================
+k      Loss against floating point      Detection, fixed point  Measured by
+=====  ===============================  ======================  ==============================================
+1      0.359 dB (standard error 0.026)  187 of 200              ``make acq-model ACQ_SHIFT=1 ACQ_TRIALS=200``
+2      0.073 dB (standard error 0.005)  965 of 1,000            ``make acq-model``
+3      0.147 dB (standard error 0.015)  193 of 200              ``make acq-model ACQ_SHIFT=3 ACQ_TRIALS=200``
+=====  ===============================  ======================  ==============================================
+
+The capture checks that each word index is one more than the one before,
+from word ``64B`` to the snapshot's last word. On a gap it aborts as the
+specification requires ("Gap during a snapshot capture"). A capture armed
+after word ``64B`` has passed is refused as late, and a front-end reset
+cancels an armed or running capture.
+
+While a capture is armed, the first word past word ``64B`` decides
+between the two cases. If it follows the word before it, the capture was
+armed late and is refused, and otherwise it is aborted on the gap. The
+boxcar takes one sample per core cycle, so words must come at least eight
+core cycles apart (at 40.96 Msps and 480 MHz they come every 94 cycles). A
+word that finds the two-word capture FIFO full aborts the capture like a
+gap. The registers and event records of the capture and the search are
+given in the interface document.
+
+Doppler mixer
+-------------
+
+Bin ``b`` (0 to at most 63) has the frequency word ``F[b] = F0 + b * FSTEP``
+modulo 2^24, in units of 2^-24 cycle per point (0.1221 Hz at 2.048 Msps).
+The standard search uses ``F0 = -81,920`` (-10 kHz), ``FSTEP = 4,096``
+(500 Hz) and 41 bins. The phase of point ``n`` (0 to 2,047) of a block is
+``theta = n * F[b]`` modulo 2^24. It restarts at every block, which the
+noncoherent sum allows. The top six bits ``t = theta[23:18]`` select
+
+* ``SIN[t] = round(127 sin(2 pi (t + 1/2) / 64))``
+* ``COS[t] = round(127 cos(2 pi (t + 1/2) / 64))``
+
+(no entry is a tie), and with the levels ``LI = 2qI + 1`` and
+``LQ = 2qQ + 1`` the mixer gives
+
+* ``MI = LI * COS + LQ * SIN``
+* ``MQ = LQ * COS - LI * SIN``
+
+which multiplies the point by ``exp(-j theta)``, like the tracking wipe-off.
+The half-step offset of the table centres the phase error, which stays
+below 1/128 cycle. ``|SIN| + |COS|`` is at most 179, so ``MI`` and ``MQ``
+stay within ±2,685 and enter the forward FFT unscaled.
+
+Replica generator
+-----------------
+
+The replica is the code as the capture would see it without noise or
+Doppler. Its code NCO has the tracking format (a 24-bit chip index and a
+32-bit fraction) and a rate ``R`` in units of 2^-32 chip per full-rate
+sample, which is 107,269,325 for 1.023 Mcps at 40.96 Msps. Point ``m`` is
+the sum of the chip signs (+1 for chip 0, -1 for chip 1) of the full-rate
+samples ``mD`` to ``mD + D - 1``, where sample ``s`` takes the chip at phase
+``P0 + s * R`` and the chip index wraps at the code length. A point thus
+lies in ``-D .. D``, the decimated code that the capture would store for a
+clean signal.
+
+``D * R`` must be below one chip, so a point spans at most two chips and
+equals ``w * c0 + (D - w) * c1``, where ``w`` counts the samples still on
+the first chip. The generator forms ``R, 2R, ..., (D - 1) R`` once per
+search, finds ``w`` in one cycle by comparing them with the distance to the
+next chip boundary, and advances the phase by ``D * R`` per point.
+
+Chips come from the signal table entry as in tracking (the specification's
+"Code chips"), from the two LFSRs or from the code memory. The replica
+carries no BOC subcarrier. A frame may not pause, so the code-memory words
+that a frame needs (at most five for a 1 ms code at 1.023 Mcps) are read
+before it starts, and tracking keeps its priority on the code memory. In a
+standard search ``P0 = 0``, so the 2,048 points are one period of a 1 ms
+code. The generator holds five words, fetched in the order that
+the frame uses them (after the word that holds chip ``L - 1`` comes the
+base word again), so a memory code in a standard search must need at most
+five words per frame, as a 1 ms code at 1.023 Mcps does. The forward FFT takes ``r[m] * 2^10`` as I and zero as Q, which
+stays within ±31,744 for D up to 31.
+
+FFT
+---
+
+The acquisition engine has two 2,048-point FFTs, ``mgb_acq_fft`` with
+``Inverse`` set to 0 and to 1. Both are radix-2² single-path delay
+feedback pipelines that take one point per cycle and give one point per
+cycle. The forward FFT takes a frame in natural order and gives its
+spectrum in bit-reversed order (decimation in frequency). The inverse FFT
+is the mirror structure, so it takes a spectrum in bit-reversed order and
+gives the time series in natural order, and no reorder buffer is needed
+between them. Ten butterfly stages with spans 1,024 down to 2 work in
+pairs (a butterfly and a butterfly with a trivial multiply by ``-j``),
+with a twiddle multiply after each pair, and a radix-2 stage of span 1
+ends the chain because 2,048 = 2·4^5.
+
+Ports
+~~~~~
+
+==================  ===  ====  ==============================================
+Port                Dir  Bits  Meaning
+==================  ===  ====  ==============================================
+``clk_i``           in   1     core clock
+``rst_ni``          in   1     reset, active low, asynchronous
+``in_valid_i``      in   1     point valid
+``in_i.first``      in   1     first point of a frame
+``in_i.shift``      in   11    shift mask of the frame, read with ``first``
+``in_i.point``      in   32    point, 16-bit signed ``i`` and ``q``
+``out_valid_o``     out  1     point valid
+``out_o.first``     out  1     first point of a frame
+``out_o.last``      out  1     last point of a frame
+``out_o.overflow``  out  1     the frame saturated somewhere, with ``last``
+``out_o.point``     out  32    point, 16-bit signed ``i`` and ``q``
+==================  ===  ====  ==============================================
+
+The input and output structs are the type parameters ``req_t`` and
+``rsp_t`` (``mgb_fft_req_t`` and ``mgb_fft_rsp_t`` in ``mgb_acq_fft_pkg``).
+There is no ready in either direction. A frame is 2,048 points with
+``in_valid_i`` high on consecutive cycles, the first of them marked with
+``first``. Frames may follow each other with no gap, or with any gap
+between them, and the output shows the same gaps. A gap inside a frame
+is not allowed, and an assertion checks it. Every output point of a frame
+appears exactly 2,088 cycles after the input point at the same position,
+in both directions, so frame point ``p`` that enters in cycle ``t + p``
+leaves in cycle ``t + p + 2088`` (``make run-tb_fft`` checks this on
+every frame). Nothing is reset or flushed between
+frames. A reset clears the frame counters and every valid flag, so the
+points in flight are lost and no output appears until a new frame has
+passed through. A frame may start in the first cycle after the reset.
+
+Numbers
+~~~~~~~
+
+Points are two 16-bit two's-complement components, ``i`` and ``q``, and we
+write a point as ``z = i + j q``. Every intermediate value below is an
+exact integer until ``R`` or ``T`` rounds it, and ``>>`` is an arithmetic
+shift right (rounding toward minus infinity). Saturation is
+``sat(v) = min(max(v, -32768), 32767)``.
+
+After a butterfly, each component is rounded by the stage's bit of the
+frame's shift mask:
+
+* mask bit clear: ``R(v) = sat(v)``
+* mask bit set: ``R(v) = sat((v + 1) >> 1)``
+
+Twiddles are 16-bit numbers with 14 fraction bits. For ``n = 0`` to 511
+we use ``c[n] = round(16384 cos(2 pi n / 2048))`` and
+``s[n] = round(-16384 sin(2 pi n / 2048))``, and no value is a tie. The
+generated table (``mgb_acq_fft_table_pkg``, written by
+``mgb_acq_fft_table.py``) holds ``n = 0`` to 255. The RTL takes
+``c[256] = -s[256] = 11585`` as a constant and ``c[n] = -s[512 - n]``,
+``s[n] = -c[512 - n]`` above 256, which gives exactly the same values.
+Twiddle ``W[k] = C[k] + j S[k]`` for ``k = 512 m + n`` (``m`` from 0 to 2)
+is
+
+====  =========  =========
+m     C[k]       S[k]
+====  =========  =========
+0     ``c[n]``   ``s[n]``
+1     ``s[n]``   ``-c[n]``
+2     ``-c[n]``  ``-s[n]``
+====  =========  =========
+
+which is ``exp(-j 2 pi k / 2048)`` rounded. The inverse FFT uses
+``C[k] - j S[k]`` instead. A twiddle multiply of ``z = i + j q`` by
+``C + j S`` forms ``PI = i C - q S`` and ``PQ = i S + q C`` exactly and
+gives ``T(PI) + j T(PQ)`` with ``T(v) = sat((v + 8192) >> 14)``. Since
+``W[0] = 16384``, a multiply by one returns its input unchanged.
+
+The ``overflow`` flag on a frame's last output point is 1 when any
+``sat`` of any stage clipped a value while that frame was computed. It
+is 0 on every other point.
+
+Stage equations
+~~~~~~~~~~~~~~~
+
+The rules are written on whole frames. ``z[p]`` is the point at stream
+position ``p`` (0 to 2,047) of a stage's input, and ``y[p]`` that of its
+output. Each stage works on a frame alone.
+
+A butterfly stage of span ``S`` (a power of two from 1 to 1,024) pairs
+every ``p`` with ``(p mod 2S) < S`` with ``p + S``:
+
+* ``y[p] = R(a + b)``
+* ``y[p + S] = R(a - b)``
+
+with ``a = z[p]`` and ``b = z[p + S]``, or ``b = ROT(z[p + S])`` when
+``p + S`` is a rotated position of the stage. ``ROT`` is ``-j`` in the
+forward FFT (``i + j q`` becomes ``q - j i``) and ``+j`` in the inverse
+FFT (``-q + j i``). It is applied before the sum, so ``-(-32768)`` does
+not clip. In NumPy, with ``z`` reshaped to ``(-1, 2, S)``, the sum is
+``z[:, 0] + z[:, 1]`` and the difference ``z[:, 0] - z[:, 1]``.
+
+A twiddle stage of pair span ``L`` (1,024, 256, 64, 16 or 4) gives
+``y[p] = z[p] W[k(p)]`` with the rounding above, where ``u = p mod 2L``,
+``h = L / 2``, the quarter is ``g = u // h``, ``r = u mod h`` and
+
+``k(p) = r · e[g] · (1024 / L)``, with ``e = (0, 2, 1, 3)``.
+
+The index ``k`` stays below 1,536.
+
+The two directions chain these stages as follows. Mask bit ``b`` belongs
+to the ``b``-th butterfly stage that the data passes through. Rotated
+positions are those with ``(p mod 2L) >= 3L/2`` for the pair span ``L``
+of the row.
+
+=====  ==========================  ==========================
+Step   Forward (natural in)        Inverse (bit-reversed in)
+=====  ==========================  ==========================
+1      span 1,024, bit 0           span 1, bit 0
+2      span 512, bit 1, rotated    twiddle, L = 4
+3      twiddle, L = 1,024          span 2, bit 1
+4      span 256, bit 2             span 4, bit 2, rotated
+5      span 128, bit 3, rotated    twiddle, L = 16
+6      twiddle, L = 256            span 8, bit 3
+7      span 64, bit 4              span 16, bit 4, rotated
+8      span 32, bit 5, rotated     twiddle, L = 64
+9      twiddle, L = 64             span 32, bit 5
+10     span 16, bit 6              span 64, bit 6, rotated
+11     span 8, bit 7, rotated      twiddle, L = 256
+12     twiddle, L = 16             span 128, bit 7
+13     span 4, bit 8               span 256, bit 8, rotated
+14     span 2, bit 9, rotated      twiddle, L = 1,024
+15     twiddle, L = 4              span 512, bit 9
+16     span 1, bit 10              span 1,024, bit 10, rotated
+=====  ==========================  ==========================
+
+In the forward FFT the rotated stage of a pair is its second one (span
+``L / 2``), and in the inverse FFT it is the second one in data order
+(span ``L``). Without rounding, the forward FFT gives ``y[p] =
+X[bitrev(p)]`` with ``X[f] = sum over n of x[n] exp(-j 2 pi f n / 2048)``,
+and the inverse FFT given ``z[p] = X[bitrev(p)]`` gives ``y[n] = sum over
+f of X[f] exp(+j 2 pi f n / 2048)``, each divided by 2 to the number of
+set mask bits. Here ``bitrev`` reverses the 11 bits of its argument (for
+example position 1 holds bin 1,024 and position 6 holds bin 768).
+
+For example, a forward frame with ``(1000, 0)`` at position 0 and zero
+elsewhere gives ``(1000, 0)`` at every output position with mask 0, and
+``(500, 0)`` with only bit 0 set. Forward mask ``0x555`` and inverse mask
+``0x2AA`` together shift by 11 bits, so a round trip through both returns
+the input with rounding noise only.
+
+Delay lines
+~~~~~~~~~~~
+
+A butterfly stage of span ``S`` holds ``S`` points in its feedback delay
+line, so the pipeline holds 2,047 points in lines plus its registers. The
+lines of 1,024, 512 and 256 points are one-port RAMs behind
+``mgb_ram_sp`` that take one write and one read per word period:
+
+=====  ========================  ===============  ================
+Span   Words by bits             Points per word  ASAP7 macro
+=====  ========================  ===============  ================
+1,024  256 × 128                 4                fakeram_256x128
+512    256 × 64                  2                fakeram_256x64
+256    128 × 64                  2                fakeram7_128x64
+=====  ========================  ===============  ================
+
+The lines of 128 points and less are flops (at most 4,096 bits each).
+Each FFT has its own set, so the acquisition engine uses six such macros.
+A butterfly stage takes ``S + 1`` cycles and a twiddle stage 6 cycles,
+which makes the 2,088 cycles above (2,047 + 11 + 5 · 6). A line moves on
+every cycle, valid or not, which is what lets a frame drain while the next
+one fills. Once the input of a RAM line has carried no valid point for the
+line's delay plus four cycles, the line holds only bubbles, so it stops
+its RAM accesses until the next valid point. The flop lines keep shifting,
+but bubbles enter every line as zero, so an idle pipeline stops toggling
+once its last frame has drained.
+
+The unit testbench (``make run-tb_fft``) streams the frames of the
+acquisition model's vector script through both FFTs with the gaps the
+script gives, and compares every output point, both frame markers, the
+overflow flag and the latency with the script's expected values. It also
+sends four frames of Gaussian noise (2,000 LSB rms) through a forward FFT
+with mask ``0x555`` chained to an inverse FFT with mask ``0x2AA``. The result must match the
+input within 4 LSB rms and 96 LSB at most, which leaves a margin over the
+error that the rules above give for such frames (about 2.7 LSB rms and
+50 LSB at most). A reset in mid-frame, followed by a
+frame in the first cycle after it, closes the run.
+
+Scaling
+-------
+
+Every frame carries its own shift mask (see `FFT`_). The masks below keep
+the noise of a search far above one rounding step and far below
+saturation. They shift in the first stages, so no intermediate stage of a
+C/A search comes near full scale. The rms values are those of a search at
+40 dB-Hz with k = 2.
+
+=========  ======  ==============================  ==============================
+Frame      Mask    Input, rms per component        Output, rms per component
+=========  ======  ==============================  ==============================
+signal     0x00F   mixer output, about 830         about 2,360
+replica    0x07F   ``r[m] * 2^10``, about 18,700   about 4,700, and at most
+                                                   27,791 over the 32 C/A codes
+inverse    0x03F   product, about 950              about 675
+=========  ======  ==============================  ==============================
+
+No C/A replica saturates. A signal frame saturates only for a strong
+interferer (a full-scale tone does), and an inverse frame only for a
+correlation peak above about 60 dB-Hz. Both cases set the overflow flag of
+the search (see `Peaks and noise floor`_).
+
+Code multiply
+-------------
+
+The code-spectrum RAM (2,048 × 32) holds the replica's forward FFT output
+in stream order, so word ``p`` holds bin ``bitrev(p)``, with I in bits 31:16
+and Q in bits 15:0. As a signal spectrum leaves the forward FFT, its point
+``X`` at stream position ``p`` meets ``C`` from word ``p``. The product
+with the conjugate is formed exactly (33 bits):
+
+* ``PI = XI * CI + XQ * CQ``
+* ``PQ = XQ * CI - XI * CQ``
+
+and the inverse FFT takes ``sat((P + 2^13) >> 14)`` for each component,
+with ``sat`` as in the FFT section.
+
+The inverse FFT output at lag ``t`` is then the correlation of the block
+``x`` with the replica ``r`` moved ``t`` points later,
+``z[t] = sum over n of x[n + t] r[n]``, with indices modulo 2,048. A peak at
+lag ``t`` therefore means that a code epoch falls on point ``t`` of each
+block, which is full-rate sample ``512B + tD`` of the snapshot, within one
+point.
+
+Magnitude and sums
+------------------
+
+Each inverse FFT output gives ``M = (ZI² + ZQ²) >> 2``, which is at most
+2^29. A cell value is the sum of ``M`` over the four blocks, at most 2^31,
+so it fits the 32-bit sum RAMs with no saturation. Block 0 writes its
+``M`` to bank 0, block 1 adds bank 0 and writes bank 1, block 2 adds bank 1
+and writes bank 0, and block 3 adds bank 0 and sends the cell value to the
+peak tracker instead of writing it back. The cells of a bin thus reach the
+tracker in lag order 0 to 2,047, and the bins follow in search order.
+
+Peaks and noise floor
+---------------------
+
+The peak tracker holds a list of at most four entries, each a cell value,
+its lag and its bin. The list is ordered by value with the largest first,
+and among equal values the earlier cell comes first. It starts empty for
+each code. A cell and an entry are neighbours when their bins differ by at
+most one and their lags by at most one, and in a standard search lags
+2,047 and 0 are neighbours. For each cell with value ``v``, in stream
+order:
+
+1. If a neighbour entry has a value of ``v`` or more, the cell is dropped.
+2. Otherwise every neighbour entry is removed from the list.
+3. If the list still holds four entries, the cell is dropped when ``v`` is
+   not above the last entry's value, and otherwise the last entry is
+   removed.
+4. The cell is inserted after every entry whose value is ``v`` or more.
+
+The list sits in registers, and the four neighbour tests and comparisons
+are made in parallel, so one cell is taken per cycle and no RAM is
+searched. The update for a cell must see the list that the cell before it
+left, because adjacent lags come on consecutive cycles. The rule keeps
+only the largest cell of a cluster of neighbours, so the flanks of a
+correlation peak (the adjacent lags and bins) are not reported as peaks of
+their own. For example, if bin 1, lag 101 holds 400 and bin 2, lag 100
+later holds 500, the second cell is a neighbour of the first and larger,
+so it replaces it. If bin 3 holds 460 at lag 0 and 450 at lag 2,047, the
+cell at lag 2,047 comes later and is dropped because lag 0 is its
+neighbour.
+
+The noise floor is ``floor(T / N)``, where ``T`` is the 64-bit sum of every
+cell value sent to the tracker for the code and ``N`` the number of those
+cells (2,048 times the bin count in a standard search). The quotient fits
+32 bits because no cell exceeds 2^31, and a serial divider forms it in 32
+cycles after the code's last cell, while the next code's replica frame
+passes. The result of a code holds
+
+========================  =====================================================
+Field                     Meaning
+========================  =====================================================
+peaks 0 to 3              cell value (32 bits), lag or hypothesis (16 bits),
+                          bin (6 bits), largest first
+peak count                entries in the list, 0 to 4
+noise floor               ``floor(T / N)``, 32 bits
+overflow                  a forward or inverse frame of the code's search
+                          reported overflow, or the product saturated
+========================  =====================================================
+
+Segment search
+--------------
+
+The segment search below is not built in this release, and a START with
+SEGMENT set is refused. The rules stand for the model and for a later
+release.
+
+A code longer than a block is searched through a window of hypotheses that
+software sets from aiding. Hypothesis ``h`` says that the code phase at
+point 0 of the snapshot is ``Q + h * D * R``, where ``Q`` is the window's
+start phase (chip index and fraction) and ``R`` the code rate, code Doppler
+included. A search of ``G`` segments (1 to 63) covers ``h = 0`` to
+``1,025 G - 1``.
+
+For segment ``s`` and block ``j`` the replica generator makes 1,024 points
+from phase
+
+``Q + (1,025 s + 1,024 + 2,048 j) * D * R``
+
+followed by 1,024 zero points. Lags 0 to 1,024 of the inverse FFT do not
+wrap around the frame, so they are linear correlations, and lag ``t`` of
+segment ``s`` is hypothesis ``h = 1,025 s + 1,024 - t``. Lags 1,025 to
+2,047 never reach the tracker or the noise floor. The tracker keeps ``h``
+in place of the lag, and hypotheses that differ by one are neighbours, also
+across a segment boundary, with no wrap at the ends of the window. For
+example, with ``Q`` at chip 0 and the signal's code phase at point 0 equal
+to 1,500 points (749.3 chips), the peak appears at lag 549 of segment 1.
+
+Each block needs its own slice, so the code-spectrum RAM is rewritten
+before every signal frame. Every signal frame therefore follows its own
+replica frame, and the search runs at half rate in the order segment, bin,
+block. A slice can start at any chip, so a segment search takes its chips
+from the code memory only (an LFSR code can be loaded there for it). The
+slice's words (at most three 256-chip words at 1.023 Mcps) are read before
+its frame starts. Coherent integration is 1,024 points (0.5 ms), so a
+segment search is 3 dB less sensitive than a standard search.
+
+Search time
+-----------
+
+A standard search (32 codes, 41 bins, four blocks) streams one replica
+frame and 164 signal frames per code, back to back. The replica frame of
+the next code can follow the last signal frame of a code with no gap,
+because its outputs write the code-spectrum RAM only after that signal
+frame has read it, and the one-port RAM never sees a read and a write in
+one cycle.
+
+================================================  =========================
+Item                                              Core cycles
+================================================  =========================
+replica frame, per code                           2,048
+signal frames, per code (41 × 4 × 2,048)          335,872
+32 codes                                          10,813,440
+drain of the last frame (two FFTs, registers)     about 4,200
+total                                             about 10.82 million
+================================================  =========================
+
+At 480 MHz that is 22.5 ms against the 30 ms that the specification allows
+from the end of the capture. The remaining 3.6 million cycles cover stalls
+of the replica generator on the code memory. A segment search takes
+671,744 cycles (1.40 ms) per segment and code, so a window of ±1,000
+points (two segments) costs about 2.8 ms per code.
+
+Loss and detection
+------------------
+
+The model runs a floating-point chain and the fixed-point chain above on
+the same front-end samples. Its front end has the signal equations of the
+testbench's plant: one GPS C/A signal with 50 bit/s data, Gaussian noise of 6 levels rms per
+component, and the 4-bit quantizer at 40.96 Msps. Each trial draws the PRN,
+the Doppler (uniform in ±10 kHz), the code phase, the carrier phase and the
+data bits from a seeded generator. The floating-point chain takes the mean
+of each boxcar, mixes with exact exponentials and uses double-precision
+FFTs, with the same matched replica and the same peak rule.
+
+The loss is measured on the deflection of the cell at the true lag and
+bin, ``(A - mean) / sd``, where the mean and standard deviation are taken
+over every cell more than three lags from the true one. We average the
+deflection over the trials for each chain, and the loss is ``10 log10`` of
+the floating-point mean over the fixed-point mean. Its standard error
+comes from 2,000 bootstrap resamples of the trials. Because both chains
+see the same noise, the ratio is much more precise than either deflection.
+A trial is a detection when the first peak is within one lag and one bin
+of the truth.
+
+The figures below come from ``make acq-model`` (1,000 trials, seed 1,
+k = 2), which takes a few minutes and prints every miss.
+
+===========================================  ==============================  ==========
+Figure                                       Result                          Target
+===========================================  ==============================  ==========
+fixed-point loss against floating point      0.073 dB, standard error 0.005  below 0.3 dB
+part of it from the requantization           0.071 dB, standard error 0.005
+part of it from mixer, FFTs and product      0.002 dB, standard error 0.001
+detection, fixed point                       965 of 1,000 (96.5 %)           98.6 % (budget)
+detection, floating point                    968 of 1,000 (96.8 %)
+detection, fixed point, first 100 trials     98 of 100                       at least 95
+saturated frames or product points           none in 1,000 searches
+===========================================  ==============================  ==========
+
+The fixed-point chain stays far inside its 0.3 dB, and nearly all of its
+loss is the requantization to 4 bits. The detection rate, however, is below
+the 98.6 % that the architecture's budget expects. The floating-point chain
+finds the same rate, so the shortfall does not come from fixed point. The
+mean deflection is about 13.8, against 20 for an ideal 1 ms correlation at
+40 dB-Hz (twice the coherent signal-to-noise ratio of 10). Most of the
+difference is the search grid. A code phase half a point from the nearest
+lag costs up to 2.5 dB, a Doppler 250 Hz from the nearest bin costs up to
+0.9 dB, and a data-bit change inside the snapshot (12 of the 35 misses)
+costs up to the whole of one block. At a true rate of 96.5 %, a test of
+100 trials reaches 95 detections about 86 % of the time, so the seed of
+the acquisition test decides more than the design does. Three of the 35
+misses are PRN 30 with a false peak at lag 1 or 2. Averages over noise
+runs with and without that signal show no fixed spur at those lags, in
+either chain.
+
+``python3 dv/acq/acq_study.py --quick`` runs 20 trials and the model's own
+checks (FFT against a double-precision DFT, the tracker against a
+cell-by-cell run, and the segment geometry). ``python3
+dv/acq/fft_vectors.py FOLDER`` writes the FFT testbench's frames:
+``frames.txt`` lists each frame's number, direction, mask, idle cycles
+before it, expected overflow flag and name, and ``forward_in.hex``,
+``forward_out.hex``, ``inverse_in.hex`` and ``inverse_out.hex`` hold one
+point per line as hex I and Q, frames in order, outputs in stream order.

@@ -1,0 +1,253 @@
+// Search sequencer of the acquisition engine
+//
+// Runs a search as code, then Doppler bin, then block. Each code starts with
+// its replica frame, and the bins and blocks follow as signal frames through
+// the mixer, back to back. The next code's replica is prepared while the
+// mixer streams, and its frame starts once the mixer has drained. A tag for
+// every frame goes into the FFT tag queue in issue order.
+module mgb_acq_seq
+  import mgb_pkg::*;
+  import mgb_acq_pkg::*;
+#(
+    parameter mgb_pkg::mgb_cfg_t Cfg          = mgb_pkg::MgbDefaultCfg,
+    parameter type               signal_t     = mgb_pkg::mgb_signal_t,
+    parameter type               code_t       = mgb_acq_pkg::mgb_acq_code_t,
+    parameter type               search_cfg_t = mgb_acq_pkg::mgb_acq_search_cfg_t,
+    parameter type               tag_t        = mgb_acq_pkg::mgb_acq_tag_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic        start_i,
+    input logic        abort_i,
+    input search_cfg_t cfg_i,
+
+    input  signal_t [ Cfg.NumSignals-1:0] signals_i,
+    output logic    [CodeNumberWidth-1:0] code_index_o,
+    input  code_t                         code_i,
+
+    output logic                          replica_setup_o,
+    output logic    [  CodeRateWidth-1:0] replica_rate_o,
+    output logic    [DecimationWidth-1:0] replica_decimation_o,
+    input  logic                          replica_ready_i,
+    output logic                          replica_prepare_o,
+    output signal_t                       replica_signal_o,
+    output code_t                         replica_code_o,
+    input  logic                          replica_prepared_i,
+    output logic                          replica_start_o,
+    input  logic                          replica_idle_i,
+
+    output logic                       mixer_valid_o,
+    input  logic                       mixer_ready_i,
+    output logic [MixerPhaseWidth-1:0] mixer_frequency_o,
+    output logic [  AcqBlockWidth-1:0] mixer_block_o,
+    input  logic                       mixer_idle_i,
+
+    output logic tag_valid_o,
+    output tag_t tag_o,
+
+    input logic replica_done_i,
+    input logic signal_done_i,
+    input logic pipeline_idle_i,
+    input logic result_valid_i,
+
+    output logic                      busy_o,
+    output logic                      end_o,
+    output logic                      aborted_o,
+    output logic [CodeCountWidth-1:0] codes_done_o,
+    output logic [              31:0] cycles_o
+);
+
+  localparam int unsigned InFlightWidth = 3;
+
+  typedef enum logic [2:0] {
+    StateIdle    = 3'd0,
+    StateSetup   = 3'd1,
+    StatePrepare = 3'd2,
+    StateReplica = 3'd3,
+    StateSignal  = 3'd4,
+    StateDrain   = 3'd5,
+    StateEnd     = 3'd6
+  } state_e;
+
+  state_e state_q;
+  search_cfg_t cfg_q;
+  logic [CodeNumberWidth-1:0] code_q;
+  logic [BinWidth-1:0] bin_q;
+  logic [AcqBlockWidth-1:0] block_q;
+  logic [MixerPhaseWidth-1:0] frequency_q;
+  logic prepare_sent_q;
+  logic aborted_q;
+  logic [InFlightWidth-1:0] in_flight_q;
+  logic [CodeCountWidth-1:0] codes_done_q;
+  logic [31:0] cycles_q;
+
+  logic last_code;
+  logic last_bin;
+  logic last_block;
+  logic replica_go;
+  logic mixer_take;
+
+  assign last_code = (CodeCountWidth'(code_q) == cfg_q.codes - 1'b1);
+  assign last_bin = (BinCountWidth'(bin_q) == cfg_q.bin_count - 1'b1);
+  assign last_block = (block_q == '1);
+
+  assign replica_go = (state_q == StateReplica) && replica_prepared_i && replica_idle_i &&
+      mixer_idle_i && !aborted_q;
+  assign mixer_take = mixer_valid_o && mixer_ready_i;
+
+  // Replica control
+  assign code_index_o = code_q;
+  assign replica_setup_o = (state_q == StateIdle) && start_i;
+  assign replica_rate_o = cfg_i.rate;
+  assign replica_decimation_o = cfg_i.decimation;
+  assign replica_prepare_o = (state_q == StatePrepare) && !prepare_sent_q && !aborted_q;
+  assign replica_signal_o = signals_i[code_i.signal];
+  assign replica_code_o = code_i;
+  assign replica_start_o = replica_go;
+
+  // Mixer commands
+  assign mixer_valid_o = (state_q == StateSignal) && replica_idle_i && !aborted_q;
+  assign mixer_frequency_o = frequency_q;
+  assign mixer_block_o = block_q;
+
+  // Tags in frame order
+  assign tag_valid_o = replica_go || mixer_take;
+  always_comb begin
+    tag_o            = '0;
+    tag_o.replica    = replica_go;
+    tag_o.code       = code_q;
+    tag_o.bin        = replica_go ? '0 : bin_q;
+    tag_o.block      = replica_go ? '0 : block_q;
+    tag_o.code_first = !replica_go && (bin_q == '0);
+    tag_o.code_last  = !replica_go && last_bin;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StateIdle;
+      cfg_q          <= '0;
+      code_q         <= '0;
+      bin_q          <= '0;
+      block_q        <= '0;
+      frequency_q    <= '0;
+      prepare_sent_q <= 1'b0;
+      aborted_q      <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StateIdle: begin
+          if (start_i) begin
+            state_q   <= StateSetup;
+            cfg_q     <= cfg_i;
+            code_q    <= '0;
+            aborted_q <= 1'b0;
+          end
+        end
+        StateSetup: begin
+          if (replica_ready_i) begin
+            state_q        <= StatePrepare;
+            prepare_sent_q <= 1'b0;
+          end
+        end
+        StatePrepare: begin
+          prepare_sent_q <= 1'b1;
+          if (prepare_sent_q) begin
+            state_q <= StateReplica;
+          end
+        end
+        StateReplica: begin
+          if (replica_go) begin
+            state_q     <= StateSignal;
+            bin_q       <= '0;
+            block_q     <= '0;
+            frequency_q <= cfg_q.first_bin;
+          end
+        end
+        StateSignal: begin
+          if (mixer_take) begin
+            block_q <= block_q + 1'b1;
+            if (last_block) begin
+              bin_q       <= bin_q + 1'b1;
+              frequency_q <= frequency_q + cfg_q.bin_step;
+              if (last_bin) begin
+                if (last_code) begin
+                  state_q <= StateDrain;
+                end else begin
+                  state_q        <= StatePrepare;
+                  prepare_sent_q <= 1'b0;
+                  code_q         <= code_q + 1'b1;
+                end
+              end
+            end
+          end
+        end
+        StateDrain: begin
+          if ((in_flight_q == '0) && pipeline_idle_i) begin
+            state_q <= StateEnd;
+          end
+        end
+        default: begin
+          state_q <= StateIdle;
+        end
+      endcase
+      if (abort_i && (state_q != StateIdle) && (state_q != StateEnd)) begin
+        aborted_q <= 1'b1;
+        state_q   <= StateDrain;
+      end
+    end
+  end
+
+  // Frames in flight, from tag to the end of the sums or the spectrum write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + InFlightWidth'(tag_valid_o) - InFlightWidth'(replica_done_i) -
+          InFlightWidth'(signal_done_i);
+    end
+  end
+
+  // Progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      codes_done_q <= '0;
+      cycles_q     <= '0;
+    end else begin
+      if ((state_q == StateIdle) && start_i) begin
+        codes_done_q <= '0;
+        cycles_q     <= '0;
+      end else begin
+        if (result_valid_i) begin
+          codes_done_q <= codes_done_q + 1'b1;
+        end
+        if ((state_q != StateIdle) && (state_q != StateEnd) && (cycles_q != '1)) begin
+          cycles_q <= cycles_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_q.rate, cfg_q.decimation};
+
+  assign busy_o = (state_q != StateIdle);
+  assign end_o = (state_q == StateEnd);
+  assign aborted_o = aborted_q;
+  assign codes_done_o = codes_done_q;
+  assign cycles_o = cycles_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({start_i, abort_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StateIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> (cfg_i.codes != '0) && (cfg_i.bin_count != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mixer_valid_o && !mixer_ready_i |=> mixer_valid_o || aborted_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (replica_done_i || signal_done_i) |-> (in_flight_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(replica_go && mixer_take));
+`endif
+
+endmodule
