@@ -11,6 +11,17 @@
 # formal  Runs every task of every formal/*.sby.
 # synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
 #         SYN_DIR, then slow-corner timing of the netlist and a summary.
+# acq-model  NumPy model of the acquisition chain: fixed-point loss against
+#         floating point and the detection rate at 40 dB-Hz over ACQ_TRIALS
+#         seeded trials, requantized by ACQ_SHIFT. It takes a few minutes
+#         and runs outside CI.
+# acq     Long top-level acquisition runs outside CI: the standard search of
+#         32 codes against 30 ms, 100 seeded detection trials at 40 dB-Hz
+#         (ACQ_JOBS runs at a time) and 64 channels at full load while a
+#         32-code search runs. Every search is compared with the NumPy model.
+# jitter  The top-level jitter test at full length, outside CI (ten minutes
+#         or more): PLL and DLL thermal-noise jitter at 45 dB-Hz against
+#         theory, with the statistical error of each estimate.
 
 BUILD_DIR ?= build
 NPROC := $(shell nproc)
@@ -27,7 +38,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 ELAB_LIST ?= rtl/mgb.f
 ELAB_TOP ?= mgb_top
 
-BENCHES := tb_crossing tb_regs tb_plant model tb_corr tb_top
+BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_fft tb_top
 
 FORMAL := $(wildcard formal/*.sby)
 
@@ -35,7 +46,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth clean
+.PHONY: all lint elab test formal mutants synth acq-model acq jitter clean
 
 all: lint test elab
 
@@ -85,6 +96,10 @@ run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
+jitter:
+	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory run-tb_top TESTS=jitter
+
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
@@ -107,6 +122,18 @@ synth:
 	@mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=synth_timing
+
+ACQ_TRIALS ?= 1000
+ACQ_SHIFT ?= 2
+
+acq-model:
+	python3 dv/acq/acq_study.py --trials $(ACQ_TRIALS) --seed $(SEED) --shift $(ACQ_SHIFT)
+
+ACQ_JOBS ?= 3
+
+acq: build-tb_top
+	dv/acq/run_acq.sh $(abspath $(BUILD_DIR))/tests/tb_top/obj/Vtb_top $(abspath $(BUILD_DIR))/acq \
+	  $(ACQ_JOBS) $(SEED)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -69,7 +69,7 @@ A core reset alone clears all core state and every channel enable. While
 ``rst_ni`` is low, and for two ``clk_i`` cycles after it rises while the
 synchronized release passes, the AXI4-Lite slave holds ``awready``,
 ``wready``, ``arready``, ``bvalid`` and ``rvalid`` low, and the AXI4
-master holds ``awvalid`` and ``wvalid`` low. As AXI requires, the interconnect ports
+master holds ``awvalid``, ``wvalid`` and ``bready`` low. As AXI requires, the interconnect ports
 connected to both AXI interfaces must share ``rst_ni``, so no response
 from before a reset arrives after it. The front-end side keeps counting
 samples and the pulse output keeps its settings. The crossing drops words
@@ -184,9 +184,12 @@ Offset   Name               Type  Fields
 =======  =================  ====  ====================================================
 0x0000   ID                 RO    ``0x4D474201``
 0x0004   CTRL               RW    [0] STOP: finish the current block, then start no
-                                  visit and produce no record until cleared
-0x0008   STATUS             RO    [0] IDLE: stopped, no visit in progress, record
-                                  queue empty and no burst outstanding;
+                                  visit and produce no tracking record until
+                                  cleared (the acquisition engine is not held)
+0x0008   STATUS             RO    [0] IDLE: stopped, no visit in progress, no
+                                  capture armed or running, no search running, no
+                                  acquisition event waiting, record queue empty
+                                  and no burst outstanding;
                                   [1] FE_RUNNING: the crossing runs;
                                   [2] STOPPED: the correlator is halted by STOP
 0x000C   CHAN_ERROR_LO      W1C   channel error flags, channels 0 to 31
@@ -238,38 +241,36 @@ Channel staging and commit
 The staging registers hold one commit. Writing COMMIT copies them, with
 COMMIT_BLOCK, into a pending entry.
 
-=======  ====================  ====  =================================================
-Offset   Name                  Type  Fields
-=======  ====================  ====  =================================================
-0x0200   STAGE_CFG0..7         RW    channel configuration word, bits 32k+31..32k
-         (0x0200 + 4k)               in STAGE_CFGk (see `Channel configuration`_)
-0x0220   STAGE_CODE_INDEX      RW    [23:0] prompt chip index at sample 0
-0x0224   STAGE_CODE_FRAC       RW    prompt chip fraction at sample 0
-0x0228   STAGE_CODE_RATE       RW    code rate
-0x022C   STAGE_CARRIER_RATE    RW    carrier rate (signed)
-0x0230   STAGE_CARRIER_PHASE_LO RW   carrier phase, low half (fraction)
-0x0234   STAGE_CARRIER_PHASE_HI RW   carrier phase, high half (cycles)
-0x0238   STAGE_LFSR1_STATE     RW    register 1 state for chip ``P_INT - 1``
-0x023C   STAGE_LFSR2_STATE     RW    register 2 state for chip ``P_INT - 1``
-0x0240   STAGE_LFSR1_COUNT     RW    [23:0] register 1 step count for that chip
-0x0244   STAGE_LFSR2_COUNT     RW    [23:0] register 2 step count for that chip
-0x0248   STAGE_INT_COUNT       RW    [7:0] code epochs up to the first boundary
-0x024C   STAGE_PERIOD_INDEX    RW    [15:0] period index
-0x0250   COMMIT_BLOCK_LO       RW    target block, low half
-0x0254   COMMIT_BLOCK_HI       RW    [22:0] target block, high bits
-0x0258   COMMIT                WO    [5:0] channel, [8] START (1 start or reprogram,
-                                     0 stop); SLVERR if the channel already has a
-                                     pending commit, if all entries are in use, if
-                                     ``int_periods`` or ``int_count`` is zero, if
-                                     ``int_count`` exceeds ``int_periods``, if the
-                                     signal's tap offsets are out of range, or if
-                                     the loop mode is 1 (no loop engine in this
-                                     release)
-0x025C   COMMIT_CANCEL         WO    [5:0] channel; cancels its pending commit
-                                     (event ``commit cancelled``); OKAY if none
-                                     or if the channel does not exist
-0x0260   COMMIT_STATUS         RO    [7:0] entries in use
-=======  ====================  ====  =================================================
+=======  ======================  ====  =================================================
+Offset   Name                    Type  Fields
+=======  ======================  ====  =================================================
+0x0200   STAGE_CFG0..7           RW    channel configuration word, bits 32k+31..32k
+         (0x0200 + 4k)                 in STAGE_CFGk (see `Channel configuration`_)
+0x0220   STAGE_CODE_INDEX        RW    [23:0] prompt chip index at sample 0
+0x0224   STAGE_CODE_FRAC         RW    prompt chip fraction at sample 0
+0x0228   STAGE_CODE_RATE         RW    code rate
+0x022C   STAGE_CARRIER_RATE      RW    carrier rate (signed)
+0x0230   STAGE_CARRIER_PHASE_LO  RW    carrier phase, low half (fraction)
+0x0234   STAGE_CARRIER_PHASE_HI  RW    carrier phase, high half (cycles)
+0x0238   STAGE_LFSR1_STATE       RW    register 1 state for chip ``P_INT - 1``
+0x023C   STAGE_LFSR2_STATE       RW    register 2 state for chip ``P_INT - 1``
+0x0240   STAGE_LFSR1_COUNT       RW    [23:0] register 1 step count for that chip
+0x0244   STAGE_LFSR2_COUNT       RW    [23:0] register 2 step count for that chip
+0x0248   STAGE_INT_COUNT         RW    [7:0] code epochs up to the first boundary
+0x024C   STAGE_PERIOD_INDEX      RW    [15:0] period index
+0x0250   COMMIT_BLOCK_LO         RW    target block, low half
+0x0254   COMMIT_BLOCK_HI         RW    [22:0] target block, high bits
+0x0258   COMMIT                  WO    [5:0] channel, [8] START (1 start or reprogram,
+                                       0 stop); SLVERR if the channel already has a
+                                       pending commit, if all entries are in use, if
+                                       ``int_periods`` or ``int_count`` is zero, if
+                                       ``int_count`` exceeds ``int_periods``, or if
+                                       the signal's tap offsets are out of range
+0x025C   COMMIT_CANCEL           WO    [5:0] channel; cancels its pending commit
+                                       (event ``commit cancelled``); OKAY if none
+                                       or if the channel does not exist
+0x0260   COMMIT_STATUS           RO    [7:0] entries in use
+=======  ======================  ====  =================================================
 
 NCO commands
 ~~~~~~~~~~~~
@@ -286,6 +287,58 @@ Offset   Name               Type  Fields
                                   one; SLVERR if the channel is not enabled or uses
                                   hardware loops
 =======  =================  ====  ====================================================
+
+Loop engine
+~~~~~~~~~~~
+
+====================  ===============  ====  ========================================
+Offset                Name             Type  Fields
+====================  ===============  ====  ========================================
+0x0294                LOOP_MODE        WO    [5:0] channel, [8] HW (1 hardware
+                                             loops, 0 software loops); the B
+                                             response waits for the correlator's
+                                             answer; SLVERR if the channel is not
+                                             enabled or already has a mode change
+                                             pending
+0x0A00 + 0x20p + 4k   PROFILE_p_WORDk  RW    word ``k`` (0 to 7) of loop profile
+                                             ``p`` (0 to 7), reset to zero
+====================  ===============  ====  ========================================
+
+Profile words (gains are 16-bit fields, mantissa in bits 9:0 and shift in
+bits 15:10 of the field; the loop engine specification gives the
+arithmetic and how software computes the values):
+
+====  ======  ===============  ==================================================
+Word  Bits    Field            Meaning
+====  ======  ===============  ==================================================
+0     15:0    K1               PLL proportional gain
+0     31:16   K2               PLL gain into the frequency integrator
+1     15:0    K3               PLL gain into the acceleration integrator, 0 for
+                               a second-order PLL
+1     31:16   KF               FLL gain, 0 for no FLL assistance
+2     15:0    C1               DLL proportional gain
+2     31:16   C2               DLL integrator gain, 0 for a first-order DLL
+3     23:0    A.m              carrier-aiding ratio mantissa
+3     29:24   A.s              carrier-aiding ratio shift, 8 to 63
+4     2:0     tap_shift        right shift of the tap values, 0 to 7
+4     7:3     bit_period       bit period in code periods, 2 to 20, 0 for no
+                               bit synchronization
+4     11:8    sync_threshold   histogram count that decides bit sync
+4     14:12   cn0_window       log2 of the C/N0 window in loop updates
+4     17:15   lock_shift       PLL lock filter shift
+4     23:18   lock_fraction    PLL lock threshold in 1/64
+5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
+5     23:16   cn0_threshold    code lock threshold, dB-Hz
+5     27:24   cn0_hysteresis   code lock hysteresis, dB
+====  ======  ===============  ==================================================
+
+Other bits and words 6 and 7 are stored and read back but not used.
+
+A loop-mode change applies at the channel's next visit, which is a block
+boundary. It advances the channel's generation like a commit and is
+reported by an event record (code 11). The loop engine reads the profiles
+directly, and a channel selects its profile with ``loop_profile`` in its
+configuration word.
 
 Rings
 ~~~~~
@@ -352,7 +405,8 @@ Channel status
 Offset             Name            Type  Fields
 =================  ==============  ====  =============================================
 0x0800 + 4c        CHAN_STATUS_c   RO    [0] enabled, [1] error, [2] commit pending,
-                                         [3] command pending, [15:8] generation
+                                         [3] command pending, [4] hardware loops,
+                                         [15:8] generation
 =================  ==============  ====  =============================================
 
 Code memory
@@ -364,6 +418,81 @@ byte strobes, and a write with every strobe clear completes with OKAY.
 Each write is a read-modify-write of a 256-bit word, done when tracking
 does not need the memory. A read waiting together with a write goes
 first.
+
+Acquisition engine
+~~~~~~~~~~~~~~~~~~
+
+The acquisition registers sit at 0x0B00 to 0x0BFF. The host passes every
+read and write in this window to the engine's register port, with the word
+offset inside the window (byte address bits 7:2, so 0x0B04 is offset 1)
+as the address, and answers the AXI4-Lite access with the data and
+response that the engine returns. A write with a strobe clear gets SLVERR
+from the host and does not reach the engine. The engine takes one access
+at a time and answers it two or three core cycles after it takes it. When
+a read and a write of the window wait together, the read is passed first.
+Its operation is described in the acquisition document.
+
+=======  ==================  ====  ===================================================
+Offset   Name                Type  Fields
+=======  ==================  ====  ===================================================
+0x0B00   CAPTURE_BLOCK_LO    RW    capture start block ``B``, low half
+0x0B04   CAPTURE_BLOCK_HI    RW    [22:0] high bits of ``B``
+0x0B08   CAPTURE_CFG         RW    [4:0] decimation ``D`` (1 to 31), [10:8] shift ``k``
+0x0B0C   CAPTURE_CTRL        WO    [0] ARM, [1] CANCEL; ARM gets SLVERR while a
+                                   capture is armed or running, while a search is
+                                   busy, or with ``D`` zero; CANCEL ends an armed or
+                                   running capture without an event and wins over
+                                   ARM in the same write
+0x0B10   ACQ_STATUS          RO    [0] ARMED, [1] CAPTURING, [2] SNAPSHOT_VALID,
+                                   [3] BUSY (search), [4] DONE (the last search
+                                   ended normally), [5] ABORTED (it was aborted),
+                                   [10:8] capture outcome (see below),
+                                   [21:16] codes finished by the current or last
+                                   search
+0x0B14   SNAPSHOT_INDEX_LO   RO    start sample index ``512 B`` of the armed or
+                                   captured snapshot, low half
+0x0B18   SNAPSHOT_INDEX_HI   RO    high half
+0x0B20   FIRST_BIN           RW    [23:0] ``F0``
+0x0B24   BIN_STEP            RW    [23:0] ``FSTEP``
+0x0B28   SEARCH_CFG          RW    [6:0] bins (1 to 64), [13:8] codes (1 to 32),
+                                   [16] SEGMENT
+0x0B2C   CODE_RATE           RW    code rate ``R``, 2^-32 chip per full-rate sample
+0x0B38   SEARCH_CTRL         WO    [0] START, [1] ABORT; START gets SLVERR while a
+                                   search is busy, while a capture is armed or
+                                   running, without a valid snapshot, with bins or
+                                   codes out of range, with SEGMENT set or with a
+                                   zero rate; ABORT wins over START in the same
+                                   write and is ignored when no search runs
+0x0B3C   SEARCH_CYCLES       RO    core cycles from START to the end of the search
+0x0B40   CODE_SELECT         RW    [4:0] code table entry for the next four registers
+0x0B44   CODE_SIGNAL         RW    [2:0] signal table entry of the selected code
+0x0B48   CODE_LFSR1_INIT     RW    register 1 initial state of the selected code
+0x0B4C   CODE_LFSR2_INIT     RW    register 2 initial state of the selected code
+0x0B50   CODE_MEM_BASE       RW    [8:0] memory-code base of the selected code
+0x0B60   RESULT_SELECT       RW    [4:0] code whose result the next registers show
+0x0B64   RESULT_INFO         RO    [2:0] peak count, [8] overflow, [16] the code was
+                                   finished by the last search
+0x0B68   RESULT_NOISE        RO    noise floor ``floor(T / N)``
+0x0B70   RESULT_PEAKp_VALUE  RO    cell value of peak ``p`` (0 to 3)
+         (0x0B70 + 8p)
+0x0B74   RESULT_PEAKp_CELL   RO    [15:0] lag of peak ``p``, [21:16] its bin
+         (0x0B74 + 8p)
+=======  ==================  ====  ===================================================
+
+Other offsets in the window get DECERR. A write to a read-only register
+gets SLVERR, and a read of a write-only register returns zero. The code
+table and the settings are reset to zero. A search uses code table entries
+0 to codes - 1 in order, and code ``c`` has its result at RESULT_SELECT
+``c``. Results stay until the same code is searched again, and
+RESULT_INFO[16] tells whether they belong to the last search. Peak fields
+above the peak count read as zero.
+
+The capture outcome codes are 0 none since the last ARM, 1 complete, 2
+aborted on a word-index gap, 3 refused as late, 4 cancelled by CANCEL, 5
+cancelled by a front-end restart and 6 aborted because words came faster
+than one per eight core cycles. A new ARM clears SNAPSHOT_VALID. A search
+and a capture never run together, so the snapshot cannot change under a
+search. A front-end restart does not stop a running search.
 
 Channel configuration
 ---------------------
@@ -397,7 +526,8 @@ Bit   Name             irq_o   Set when
 0     DUMP_RING        0       the dump ring's WRITE_INDEX advances
 1     MEAS_RING        0       the measurement ring's WRITE_INDEX advances
 2     EVENT_RING       0       the event ring's WRITE_INDEX advances
-8     ACQ_DONE         1       reserved for the acquisition engine
+8     ACQ_DONE         1       an acquisition search ends, normally or aborted
+                               (with its search-ended event)
 16    TIME_MARK        2       a time mark is captured
 24    FIFO_DROP        3       the crossing drops a word while running
 25    SLOT_BUSY        3       a block is lost because its ring slot was busy
@@ -407,6 +537,43 @@ Bit   Name             irq_o   Set when
 29    FE_RESTART       3       the front-end domain restarted its sample count
 30    MARK_OVERRUN     3       a time mark is lost to an overrun
 ====  ===============  ======  ====================================================
+
+Record writer
+-------------
+
+Records reach the writer from two producers through an arbiter. Port 0 is
+the loop engine, which passes on every record of the correlator, and port 1
+is the acquisition engine with its event records. The arbiter
+serves the ports round robin, one whole record at a time, starting after
+the port it served last. A port that holds a record valid thus waits for at
+most one record of the other port, and neither port can starve the other.
+The arbiter registers its output, which adds one cycle.
+
+The writer takes a record with a valid/ready handshake into an input
+register. In the next cycle the record is accepted or dropped by the rules
+of `Rings`_, and an accepted record waits in a buffer of four records until
+it is written into the record queue. Ready falls only while the buffer and
+the input register together hold four records. A full record queue or a
+full ring never lowers ready, because such a record is taken and then
+dropped and counted, so a slow memory costs records and never stalls a
+producer. The queue RAM has one port, which the W channel reads at most
+twice in any four cycles, so the buffer always gets at least two of every
+four cycles and its oldest record reaches the queue within four cycles.
+
+======================================================  ==========================
+Writer input                                            Figure
+======================================================  ==========================
+records taken back to back from an empty buffer         4
+sustained rate that ready never limits for long         one record every 3 cycles
+longest run of cycles with ready low                    4
+ready during a core reset and in the first cycle after  low
+it
+======================================================  ==========================
+
+For example, a producer that offers a record in every cycle gets four in,
+then sees ready low for up to four cycles whenever the buffer fills, and
+settles at the writer's rate. The longest-run figure is checked by an
+assertion in the writer on every test.
 
 Records
 -------
@@ -437,8 +604,22 @@ Beat   Contents
        first sample for a truncated dump)
 2..6   tap 0..4: [31:0] I, [63:32] Q, each the 28-bit accumulator
        sign-extended
-7      [15:0] period index, [63:16] loop results (zero in this release)
+7      [15:0] period index, [31:16] carrier phase error, [47:32] code
+       error, [63:48] frequency error (see below)
 =====  =======================================================================
+
+The loop results in beat 7 come from the loop engine and are zero for a
+software-loop channel and for a dump that takes the loop engine's short
+path (flags bit 0 or bit 2 set).
+
+=======  ================================================================
+Bits     Field
+=======  ================================================================
+31:16    Costas phase error of the prompt, signed, 2^-16 cycle
+47:32    normalized early-minus-late error of taps 1 and 3, signed, 2^-14
+63:48    FLL phase advance over the integration, signed, 2^-16 cycle, zero
+         when it was not measured
+=======  ================================================================
 
 Measurement record:
 
@@ -450,9 +631,30 @@ Beat   Contents
 3      [31:0] carrier rate, [63:32] code rate
 4      [31:0] code fraction, [55:32] code chip index
 5      [15:0] period index, [23:16] int_count
-6      loop status (zero in this release)
+6      loop status (see below)
 7      zero
 =====  =======================================================================
+
+Beat 6 is the loop status of a hardware-loop channel after every item
+ahead of the measurement, that is after the dump of the same visit. It is
+zero for a software-loop channel.
+
+=======  ================================================================
+Bits     Field
+=======  ================================================================
+15:0     C/N0 estimate, unsigned, 1/256 dB-Hz (0 until the first window
+         closes)
+16       PLL lock
+17       code lock
+18       bit synchronization
+19       last data bit (1 for a negative prompt sum)
+20       last data bit valid (no short-path dump inside the bit)
+21       FLL reference valid
+31:24    data bits decoded, modulo 256
+36:32    bit position of the last dump's boundary
+44:40    bit edge position
+63:45    zero
+=======  ================================================================
 
 Event record (flags bit 0: late, used by code 4 only; bit 1: caused by a
 front-end restart). Every event carries the channel's generation at the
@@ -480,9 +682,39 @@ Code  Event                  Block and detail
 8     channel error          block of the second boundary
 9     front-end restart      0; detail: channels stopped (bit per channel);
                              beat 4 bit 0: the epoch schedule was switched off
+11    loop mode changed      block it applied in; detail [0] new mode. With the
+                             front-end flag: a pending change cancelled by a
+                             front-end restart, block 0, detail [0] the mode
+                             that was requested
 ====  =====================  ==================================================
 
 Code 10 is reserved.
+
+The acquisition engine writes its own events to the event ring, with
+channel 0 and generation 0:
+
+====  =====================  ==================================================
+Code  Event                  Block and detail
+====  =====================  ==================================================
+12    acquisition result     snapshot start block ``B``; detail [4:0] code,
+                             [10:8] peak count, [16] overflow, [63:32] noise
+                             floor; beats 4 to 7 hold peaks 0 to 3 as [31:0]
+                             cell value, [47:32] lag, [53:48] bin (zero above
+                             the peak count)
+13    search ended           ``B``; detail [5:0] codes finished, [8] aborted;
+                             beat 4 the SEARCH_CYCLES value
+14    capture aborted        block of the word that ended it; detail the index
+                             of that word (a gap, or a word that found the
+                             capture FIFO full)
+15    capture refused, late  ``B``; detail the index of the first word past
+                             word ``64 B``
+16    capture cancelled      ``B``; front-end flag set
+====  =====================  ==================================================
+
+A search gives one result event per finished code, in code order, and then
+its search-ended event. The engine's ``done_o`` pulse, which sets
+ACQ_DONE, comes when the search-ended event is made, so the interrupt can
+come before that event reaches the event ring.
 
 Ordering and shared resources
 -----------------------------
@@ -493,12 +725,18 @@ Ordering and shared resources
 * Within a visit the correlator emits at most a truncated dump, one dump,
   one measurement and then its events, in that order. The events of a
   visit come in the order commit refused late, command cancelled, commit
-  applied, command stale, command applied, channel error. After the last
-  visit of a lost block comes its block-lost event (channel 0, generation
-  0). A front-end restart gives its commit cancels in ascending channel
-  order, then its command cancels, then the restart event, all with the
-  front-end flag. Cancels written by software (COMMIT_CANCEL) and stale
-  loop commands are reported between visits, and wait while STOP is set.
+  applied, loop mode changed, command stale, command applied, channel
+  error. After the last visit of a lost block comes its block-lost event
+  (channel 0, generation 0). A front-end restart gives its commit cancels
+  in ascending channel order, then its command cancels, then its loop-mode
+  cancels, then the restart event, all with the front-end flag. Cancels
+  written by software (COMMIT_CANCEL) and stale loop commands are reported
+  between visits, and wait while STOP is set.
+* A loop-mode change and a visit of the same channel: a change accepted
+  before the correlator reads that channel's pending entries for block
+  ``b`` applies at ``b``, otherwise at the channel's next visit. A commit
+  applied at the same visit applies first, so the requested mode wins and
+  the generation advances twice.
 * A commit and a visit of the same channel: a commit accepted before the
   correlator reads that channel's pending entry for block ``b`` applies at
   ``b`` if its target is ``b``. If the target is already behind, the commit
@@ -516,5 +754,9 @@ Ordering and shared resources
   free.
 * A signal-table write takes effect at some visit after the B response.
   Software changes an entry only while no enabled channel uses it.
+* A profile write takes effect at a dump that software cannot predict, and
+  one loop update may use some words from before the write and some from
+  after it. Software changes a profile only while no hardware-loop channel
+  uses it.
 * A write to the pulse settings takes effect as a whole at the next
   accepted sample after it arrives in the front-end domain.

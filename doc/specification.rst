@@ -4,7 +4,8 @@ Specification
 This document gives every rule of the tracking path that a bit-exact
 reference model needs: sample format, block and index rules, the carrier
 NCO and its sine and cosine table, the code NCO and code generator, the
-taps, integration and dumps, measurement latches, NCO commands and commits.
+taps, integration and dumps, measurement latches, NCO commands, commits,
+loop modes and the items sent to the loop engine.
 What is seen at the ports and registers, and the record layouts, are in
 the interface document (``interface.rst``).
 
@@ -231,7 +232,8 @@ Bit        Meaning
 2          accumulating: the channel was accumulating at the sample
 =========  ======================================================
 
-Loop-status fields are zero in this release.
+The loop-status field (beat 6) is filled by the loop engine, as its own
+specification (``loop_engine.rst``) describes.
 
 Lost blocks
 -----------
@@ -261,7 +263,7 @@ slot. At the visit of block ``b``:
 
 Every applied host command makes an event record with the block it took
 effect in, so software and the reference model know exactly where the
-rates changed. A newer command for the same channel replaces a pending one.
+rates changed. Commands from the loop engine are described in `Loop modes`_. A newer command for the same channel replaces a pending one.
 A commit discards a pending command of its channel (reported as
 cancelled). Each command carries the generation of its channel when it was
 accepted, and a command whose generation no longer matches the channel's
@@ -293,8 +295,9 @@ else of that visit:
    every chip before it came from the old one.
 3. The channel's state is replaced by the committed track, a pending NCO
    command is discarded, the generation number increments (modulo 256),
-   and the channel is not accumulating until the new code's first
-   integration boundary.
+   the loop mode becomes the committed one, a loop-init item is sent (see
+   `Loop modes`_), and the channel is not accumulating until the new code's
+   first integration boundary.
 4. A start commit enables the channel and a stop commit disables it.
 5. An event record reports the commit as applied.
 
@@ -319,26 +322,188 @@ A front-end reset alone restarts the sample index at zero. The core marks
 the block that was being filled as lost, and then handles a restart marker
 in block order: every enabled channel is stopped with its error flag set
 (without a truncated dump), every
-pending commit and host NCO command is cancelled and reported, the
-measurement-epoch schedule is switched off and reported, an event record
-reports the restart, and the error interrupt is raised. Blocks are then
-accepted from index zero.
+pending commit, host NCO command and loop-mode change is cancelled and
+reported, the measurement-epoch schedule is switched off and reported, an
+event record reports the restart, and the error interrupt is raised. The
+restart first waits for every command still owed by the loop engine (see
+`Loop modes`_). Blocks are then accepted from index zero.
 
-Rules for the units still to come
----------------------------------
+Loop modes
+----------
 
-The loop engine and the acquisition engine are not part of this release.
-Two rules for them are settled here because they constrain the units
-that exist.
+Each channel runs in software loops (mode 0) or hardware loops (mode 1).
+In software loops the host closes the loops with NCO commands, and the
+channel's dumps pass through the loop engine with zero loop results. In
+hardware loops the loop engine turns each of the channel's dumps into the
+NCO command for the channel's next block, and host NCO commands to the
+channel are refused. A commit sets the mode from the ``loop_mode`` field of
+its configuration word. LOOP_MODE changes it without a commit.
 
-**Change to hardware loops.** A channel can change from software to
-hardware loops without a commit. Its loop state then still holds the rates
-of its last commit, while host NCO commands may have moved the carrier far
-from them. So at the channel's next visit after the change, the correlator
-sends the loop engine a loop-init item with the channel's current carrier
-and code rates, ahead of any dump of that visit, and the loop engine starts
-its filters from those rates. The change advances the generation like a
-commit.
+Loop-mode changes
+~~~~~~~~~~~~~~~~~
+
+A mode change is refused if the channel is not enabled or already has a
+change pending. An accepted change waits in the channel and applies at the
+channel's next visit, which is the visit of the next block. A channel with a
+change pending is visited for that block even if it has been disabled since
+the change was accepted. A change accepted before the correlator reads the
+channel's pending entries for block ``b`` applies at ``b``. At that visit,
+after the visit's commit if there is one:
+
+1. the loop mode becomes the requested one;
+2. the generation increments (modulo 256);
+3. a change to hardware loops sends a loop-init item with the rates in
+   force for the block;
+4. an event record (code 11) reports the change with the visit's block, the
+   new generation and the new mode in detail bit 0.
+
+The whole block of that visit runs in the new mode, so its dump and its
+measurement carry the new generation and the new mode. A change to hardware
+loops written for a channel that is already in hardware loops is still
+applied, and its loop-init item restarts the loop state from the current
+rates. A host NCO command pending at the visit was accepted under the old
+generation. It applies at that visit if it is due, and otherwise it is
+dropped as stale at the channel's next visit.
+
+A front-end restart cancels every pending mode change, and the channel
+keeps its mode. Each cancel is reported by an event record with code 11,
+the front-end flag, block 0, the channel's generation (unchanged) and the
+mode that was requested in detail bit 0.
+
+Loop-init items
+~~~~~~~~~~~~~~~
+
+A loop-init item tells the loop engine to rewrite the channel's whole loop
+state from the rates it carries. The correlator sends one at every commit it
+applies, stop commits included, and at every change to hardware loops. A
+visit makes at most one, and a commit and a change to hardware loops in one
+visit share it. The item follows the visit's truncated dump and comes ahead
+of the visit's dump. It makes no record.
+
+=============  ==============================================================
+Field          Value
+=============  ==============================================================
+channel        the channel (record header)
+generation     the channel's generation after the visit's commit and mode
+               change (record header)
+hw_loop        the loop mode after the visit
+profile        ``loop_profile`` of the channel's configuration
+int_periods    ``int_periods`` of the channel's configuration
+carrier_rate   the carrier rate in force for the block: the committed rate
+               after a commit, the rate after any command applied at the
+               visit otherwise
+code_rate      the code rate in force for the block, likewise
+=============  ==============================================================
+
+The other header fields and the record beats are zero.
+
+Every record item also carries these loop fields. A truncated dump carries
+those of the old track: its mode, profile and ``int_periods`` from before the
+commit, and the rates in force before it. The other records of a visit carry
+the visit's. An event that belongs to no visit (a commit cancelled by
+software, a stale loop command, the events of a front-end restart) carries
+the channel's current mode in ``hw_loop`` and zero in the other loop fields,
+and a block-lost event carries zero in all of them.
+
+Commands from the loop engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every dump item with ``hw_loop`` set, truncated dumps included, gets exactly
+one command back from the loop engine, with the channel and the generation
+of the dump. Commands are handled as follows.
+
+* A command with ``has_command`` set whose generation is the channel's
+  current one is written into the channel's pending slot, replacing a
+  pending command. It applies at the channel's next visit whatever the
+  block, and no event reports it.
+* With ``align`` set, the block it applies in starts with ``int_count``
+  equal to the command's ``int_count``, before any code epoch on its first
+  sample. The value must lie in 1 to ``int_periods``. This is how the loop
+  engine moves the integration to the data-bit edge after bit
+  synchronization.
+* A command with ``has_command`` set and an older generation is dropped and
+  reported as stale between visits (event 5, with the block the scheduler
+  is on when it is reported).
+* A command without ``has_command``, or a current command for a channel
+  that is no longer enabled, is dropped without a report.
+
+A channel whose last hardware-loop dump has left the correlator is not
+started on its next visit until a command of that channel has come back.
+Any command of the channel releases it, current or stale. The command of a
+dump is thus always in the pending slot before the channel's next visit
+reads it, and applies from the first block after its dump. Because the
+next commit or mode change of the channel applies at that visit too, a
+command with ``has_command`` set is never stale in normal operation. Only
+the command for a commit's truncated dump carries an old generation, and
+the loop engine's short path gives it no ``has_command``. A front-end
+restart waits until every outstanding command has come back before it
+stops the channels.
+
+With a few channels enabled the interlock can hold a visit for up to the
+loop engine's 48 cycles from the dump's acceptance to its command. With
+more channels the other visits fill that time.
+
+Item path to the loop engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Records and loop-init items leave the visit end in the order of
+`Records of a visit`_, through a buffer inside the correlator, on a
+valid/ready handshake to the loop engine. The correlator never waits for
+the loop engine. Instead the visit end follows the loop engine's worst
+accept schedule as the loop engine specification states it ("Issue
+schedule"): after any item the engine takes nothing for 4 cycles, and
+after a hardware-loop dump (truncated or not) nothing for 42 cycles, which
+the correlator rounds up to the 48-cycle budget. So the visit end emits an
+item at most every 4 cycles, and nothing in the 48 cycles after a
+hardware-loop dump. Software-loop dumps are not held, because the loop
+engine passes them like any other record.
+
+The hold delays the measurement and the events of a visit that dumps for
+hardware loops by up to 48 cycles. The next visit streams meanwhile, so the
+hold costs no time when visits stream. With 64 hardware-loop channels
+dumping in nearly every block, ``tb_corr`` (test ``hw_loops_64``, ``make
+test``) measures 4,149 cycles per block on average and 4,160 at worst, the
+same as with software loops. Visits that do not stream, such as the visits
+of a lost block, take at least 48 cycles each when their channel dumps in
+hardware loops, so a lost block with 64 such channels takes at least
+64 × 48 = 3,072 cycles, within the 5,200-cycle budget of a block.
+
+The buffer holds four items. With the engine on its stated schedule every
+item is taken in the cycle after it enters the buffer, so at most one item
+waits. A visit makes at most seven items and one dump item (see
+`Records of a visit`_), and without the hold they would all reach the
+buffer while the engine works on the dump. The hold moves that wait into
+the visit end, where it costs no storage. The three spare entries absorb
+the engine's output register being held by the record writer, which keeps
+its ready low for at most four cycles at a time (interface document,
+"Record writer"), during which at most two more items arrive. An assertion
+checks that no item ever meets a full buffer, and ``tb_corr`` reports the
+deepest use, which is one entry in every test (``make test``).
+
+Records of a visit
+~~~~~~~~~~~~~~~~~~
+
+A visit emits its items in this order, each only when it applies:
+
+1. truncated dump;
+2. loop-init item;
+3. dump;
+4. measurement;
+5. events: commit refused late, command cancelled, commit applied, loop mode
+   changed, command stale, command applied, channel error;
+6. block lost, after the last visit of a lost block.
+
+A visit makes at most seven items, for example the visit of a commit with a
+pending mode change to hardware loops and a pending host command on the
+last visit of a lost block (truncated dump, loop-init, measurement, command
+cancelled, commit applied, loop mode changed, block lost), and at most one
+dump item.
+
+Acquisition
+-----------
+
+The acquisition engine is described in its own document. One of its rules
+is settled here because it constrains the sample path.
 
 **Gap during a snapshot capture.** The capture stage checks that the word
 index of the ingest word stream advances by one from word to word. On a

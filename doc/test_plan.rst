@@ -3,10 +3,11 @@ Test plan
 
 Verification rests on one transaction-level reference model, written from
 the specification without reading the RTL. It is C++ behind DPI-C
-(``dv/model``), bit-exact for the correlator and the code generator, and
-every record that the design writes is compared with it. Only the hardest
-parts have benches of their own: the clock crossing and the correlator with
-the code generator. Everything else is checked at the top level.
+(``dv/model``), bit-exact for the correlator, the code generator and the
+loop engine, and every record that the design writes is compared with it.
+Only the hardest parts have benches of their own: the clock crossing, the
+correlator with the code generator, and the loop engine. Everything else is
+checked at the top level.
 
 All benches run in Verilator with assertions on, random initial state
 (``+verilator+rand+reset+2``) and a fixed seed, and each ends with a line
@@ -29,12 +30,89 @@ tb_plant       The testbench's own front-end model, AXI4-Lite BFM and AXI4
                memory model, before they are trusted at the top level.
 model          The reference model alone: sine table, C/A codes, reloads,
                BOC, a hand-computed dump, events, and 200 random channels
-               against a brute-force sum.
+               against a brute-force sum. For the loop engine: its tables,
+               the CORDIC against ``atan2``, the MAC, reciprocal and
+               logarithm against their stated bounds, the discriminators
+               against double-precision formulas, filter step responses, bit
+               sync on a synthetic bit stream, and hardware loops inside the
+               full model.
+tb_loop        ``mgb_loop`` alone against the loop model, with a signal model
+               of one satellite per channel driven by the engine's commands.
 tb_corr        ``mgb_correlator`` with ``mgb_codegen`` against the model, with
                a ring model that refuses reads in ring-write cycles.
 tb_top         ``mgb_top`` with the front-end model, host BFM, memory model,
                record checker and sample-conservation checker.
 =============  ===============================================================
+
+Loop engine bench tests
+-----------------------
+
+Every test compares each record with the model in order, and each command
+with the model's for its channel. Every hardware-loop dump must give its
+command exactly 41 cycles after its accept (the issue schedule) and never
+after 48, and a software-loop dump none. After every accept the next item
+must be taken within the specification's spacing while ``rec_ready_i`` is
+high: 42 cycles after a hardware-loop dump, 4 after a loop-init, 3 after
+any other item. ``idle_o`` must be low while a record or command is owed and
+in the cycle after an accept, high within 200 cycles of the last output,
+and never high with an output valid. No port may be active in reset, and
+``rec_o`` must hold while it waits for ``rec_ready_i``. Taps come from a
+signal model with phase, frequency and code errors and noise at 45 dB-Hz,
+unless a test says random. A channel's next visit is sent only after its
+command, as the correlator's interlock does.
+
+===================  =========================================================
+Test                 Case
+===================  =========================================================
+init_dump            one channel under each of the eight profiles, from a
+                     loop-init; the profile computation against the loop
+                     engine specification's example words
+flags                valid, invalid, saturated and truncated dumps (commits)
+                     on hardware- and software-loop channels, each followed
+                     by a valid dump (R5)
+records              measurement and event records mixed with dumps, hardware
+                     and software loops, measurements alone
+profiles             eight channels with their own profiles, then random
+                     profile words and random taps
+back_to_back         16 channels dumping back to back at the fastest rate,
+                     then dumps mixed with measurements and events
+hazards              the same channel in consecutive items: loop-init then
+                     dump, dump then measurement, truncated dump then
+                     loop-init, two loop-inits
+backpressure         random ``rec_ready_i`` low 30 % and 70 % of cycles
+random_taps          random and full-scale tap values
+reset_mid            reset in mid-traffic six times, an item waiting in reset
+                     and taken in the first cycle after it
+closed_loop          pull-in from 200 Hz and 0.3 chip with the pull-in
+                     profile; after 1,000 dumps the phase stays within 0.06
+                     cycle, the code within 0.06 chip, the mean frequency
+                     error below 1 Hz, and the engine reports PLL and code lock
+                     and bit sync. From dump 1,500 every seventh dump is
+                     invalid and every dump is followed by a measurement, so
+                     short paths meet every bit position
+overflow_pullin      the same from -200 Hz and -0.3 chip with two invalid
+                     dumps during pull-in (R5)
+handover             a locked channel committed to another Doppler and code
+                     phase, which must lock again (R2)
+mode_switch          software loops, then a switch to hardware loops from
+                     the channel's current rates, which must lock, then a
+                     switch back with a dump in flight
+sync_first_term      bit sync declared where the declaring dump's prompt
+                     outweighs the rest of its bit with the other sign, so
+                     the first data bit shows it as the first term of the
+                     sum, for ``N = 1`` with ``Nb = 4`` and for ``N = Nb = 2``
+bad_before_sync      short paths during the histogram count leave the first
+                     bit valid, and a short path after sync makes its own
+                     bit invalid
+fll_normalize        cross and dot products equal to ``-2^n``, where the
+                     one's complement keeps one more bit of the vector than
+                     the absolute value would
+profile_writes       single-word writes to profiles that no channel uses,
+                     during traffic, then two channels moved to other
+                     profiles by loop-inits
+random_seed1..3      random channels, profiles, visit kinds, gaps and
+                     backpressure
+===================  =========================================================
 
 Correlator bench tests
 ----------------------
@@ -97,8 +175,18 @@ time_mark_pulse        time-mark capture and pulse on exact samples
 corner_epoch_edge      code epoch on a block's last sample and between lanes
 corner_rate_epoch      rate update in an epoch's block
 corner_prn_reprogram   PRN reprogrammed while active
-corner_fe_overflow     front-end overflow mid-integration
-corner_ring_overflow   ring overflow with the correlator behind
+corner_fe_overflow     front-end overflow mid-integration, with the core clock
+                       stopped for two words (nothing lost) and for longer
+                       stalls, which lose exactly the blocks that hold
+                       dropped words. One block of slack is allowed only
+                       where a synchronizer race meets a block edge, and the
+                       next block must be processed whole
+corner_ring_overflow   ring overflow under STOP, which loses exactly the four
+                       blocks that meet busy slots, and the next block whole
+host_next_visit        next-visit, late, on-target and replaced host commands,
+                       each applied in a block the ordering rules allow
+host_command_race      host commands racing a commit of the same channel,
+                       cancelled before its visit, applied or stale after it
 corner_data_bit        data-bit transition inside a coherent interval
 reset_fe_alone         front-end reset alone in mid-traffic, first access
 reset_core_alone       core reset alone in mid-traffic, first access
@@ -121,12 +209,12 @@ Planned for the units still to come
 These cases wait for the loop engine and the acquisition engine, and are
 listed so that they are not lost.
 
-* Loop engine: every item type and profile against the model with the
-  48-cycle bound (R8); handover of a locked hardware-loop channel (R2);
-  overflow during FLL pull-in (R5); a channel that follows the satellite in
+* Loop engine at the top level: a channel that follows the satellite in
   software-loop mode by host commands for a while and then switches to
   hardware loops, which must continue from its current rates and not from
-  its last commit; a switch with a dump in flight.
+  its last commit (S3); a switch with a dump in flight; handover (R2) and
+  overflow during FLL pull-in (R5) through the correlator. The unit bench
+  covers the loop engine's side of each.
 * Acquisition engine: a capture across a lost word, which must abort and
   refuse searches rather than join the two sides of the gap; the 100-trial
   detection run (R9); the FFT bench at full load (R12).

@@ -9,6 +9,7 @@ rtl/timebase/mgb_timebase.sv
 rtl/codegen/mgb_codegen_lfsr.sv
 rtl/codegen/mgb_codegen_phase.sv
 rtl/codegen/mgb_codegen_mem.sv
+rtl/codegen/mgb_codegen_setup.sv
 rtl/codegen/mgb_codegen.sv
 rtl/correlator/mgb_corr_pending.sv
 rtl/correlator/mgb_corr_sched.sv
@@ -19,9 +20,38 @@ rtl/host/mgb_host_counter.sv
 rtl/host/mgb_host_axil.sv
 rtl/host/mgb_host_status.sv
 rtl/host/mgb_host_signals.sv
+rtl/host/mgb_host_profiles.sv
 rtl/host/mgb_host_code_mem.sv
+rtl/host/mgb_host_acq.sv
 rtl/host/mgb_host.sv
 rtl/record/mgb_record_ring.sv
 rtl/record/mgb_record_beats.sv
+rtl/record/mgb_record_arb.sv
 rtl/record/mgb_record.sv
+rtl/loop/mgb_loop_tables_pkg.sv
+rtl/loop/mgb_loop_pkg.sv
+rtl/loop/mgb_loop_cordic.sv
+rtl/loop/mgb_loop_mac.sv
+rtl/loop/mgb_loop_recip.sv
+rtl/loop/mgb_loop_log.sv
+rtl/loop/mgb_loop_bitsync.sv
+rtl/loop/mgb_loop_power.sv
+rtl/loop/mgb_loop_datapath.sv
+rtl/loop/mgb_loop.sv
+rtl/acq/mgb_acq_fft_pkg.sv
+rtl/acq/mgb_acq_fft_table_pkg.sv
+rtl/acq/mgb_acq_fft_delay.sv
+rtl/acq/mgb_acq_fft_butterfly.sv
+rtl/acq/mgb_acq_fft_twiddle.sv
+rtl/acq/mgb_acq_fft.sv
+rtl/acq/mgb_acq_pkg.sv
+rtl/acq/mgb_acq_capture.sv
+rtl/acq/mgb_acq_mixer.sv
+rtl/acq/mgb_acq_replica.sv
+rtl/acq/mgb_acq_product.sv
+rtl/acq/mgb_acq_sums.sv
+rtl/acq/mgb_acq_peaks.sv
+rtl/acq/mgb_acq_seq.sv
+rtl/acq/mgb_acq_regs.sv
+rtl/acq/mgb_acq.sv
 rtl/mgb_top.sv

@@ -266,10 +266,21 @@ package mgb_pkg;
     logic                        has_command;
     logic [CarrierRateWidth-1:0] carrier_rate;
     logic [CodeRateWidth-1:0]    code_rate;
+    logic                        align;
+    logic [IntCountWidth-1:0]    int_count;
   } mgb_loop_cmd_t;
+
+  // Host request to change a channel's loop mode at its next visit
+  typedef struct packed {
+    logic [ChannelWidth-1:0] channel;
+    logic                    hw_loop;
+  } mgb_mode_req_t;
+
+  typedef struct packed {mgb_rsp_status_e status;} mgb_mode_rsp_t;
 
   // Channel status seen by the host
   typedef struct packed {
+    logic                       hw_loop;
     logic                       enabled;
     logic                       error;
     logic                       commit_pending;
@@ -300,7 +311,13 @@ package mgb_pkg;
     EvBlockLost        = 8'd7,
     EvChannelError     = 8'd8,
     EvFrontEndRestart  = 8'd9,
-    EvEpochCancelled   = 8'd10
+    EvEpochCancelled   = 8'd10,
+    EvLoopMode         = 8'd11,
+    EvAcqResult        = 8'd12,
+    EvAcqSearchEnd     = 8'd13,
+    EvCaptureAborted   = 8'd14,
+    EvCaptureLate      = 8'd15,
+    EvCaptureCancelled = 8'd16
   } mgb_event_e;
 
   // Dump flags
@@ -341,6 +358,46 @@ package mgb_pkg;
     mgb_ring_e   ring;
     mgb_record_t record;
   } mgb_rec_item_t;
+
+  // Loop engine profiles, eight words each as the host wrote them
+  localparam int unsigned NumProfiles = 8;
+  localparam int unsigned ProfileWords = 8;
+
+  typedef struct packed {logic [ProfileWords-1:0][31:0] word;} mgb_loop_profile_t;
+
+  // Items on the dump path from the correlator to the loop engine. A record item carries one
+  // correlator record. A loop-init item makes no record, and its header gives the channel and
+  // the new generation.
+  typedef enum logic {
+    LoopItemRecord = 1'b0,
+    LoopItemInit   = 1'b1
+  } mgb_loop_item_kind_e;
+
+  typedef struct packed {
+    mgb_loop_item_kind_e         kind;
+    logic                        hw_loop;
+    logic [ProfileWidth-1:0]     profile;
+    logic [IntCountWidth-1:0]    int_periods;
+    logic [CarrierRateWidth-1:0] carrier_rate;
+    logic [CodeRateWidth-1:0]    code_rate;
+    mgb_rec_item_t               rec;
+  } mgb_loop_item_t;
+
+  // Acquisition engine register window, forwarded by the host
+  localparam logic [15:0] RegAcqBase = 16'h0B00;
+  localparam logic [15:0] RegAcqLast = 16'h0BFF;
+  localparam int unsigned AcqRegAddrWidth = 8;
+
+  typedef struct packed {
+    logic                       write;
+    logic [AcqRegAddrWidth-1:0] addr;
+    logic [31:0]                wdata;
+  } mgb_acq_reg_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic [1:0]  resp;
+  } mgb_acq_reg_rsp_t;
 
   // Ring descriptors and status
   typedef struct packed {
@@ -487,6 +544,18 @@ package mgb_pkg;
     return rec;
   endfunction
 
+  // Lowest set bit of a channel mask, with a found flag on top
+  function automatic logic [ChannelWidth:0] first_set(input logic [MaxChannels-1:0] mask);
+    logic [ChannelWidth:0] result;
+    result = '0;
+    for (int c = MaxChannels - 1; c >= 0; c--) begin
+      if (mask[c]) begin
+        result = {1'b1, ChannelWidth'(c)};
+      end
+    end
+    return result;
+  endfunction
+
   // Register map (byte offsets)
   localparam logic [15:0] RegId = 16'h0000;
   localparam logic [15:0] RegCtrl = 16'h0004;
@@ -544,6 +613,10 @@ package mgb_pkg;
   localparam logic [15:0] RegCmdBlockLo = 16'h0288;
   localparam logic [15:0] RegCmdBlockHi = 16'h028C;
   localparam logic [15:0] RegCmdIssue = 16'h0290;
+  localparam logic [15:0] RegLoopMode = 16'h0294;
+
+  localparam logic [15:0] RegProfileBase = 16'h0A00;
+  localparam logic [15:0] ProfileStride = 16'h0020;
 
   localparam logic [15:0] RegRingBase = 16'h0300;
   localparam logic [15:0] RingStride = 16'h0020;
@@ -616,7 +689,9 @@ package mgb_pkg;
   localparam int unsigned ChanStatusErrorBit = 1;
   localparam int unsigned ChanStatusCommitBit = 2;
   localparam int unsigned ChanStatusCommandBit = 3;
+  localparam int unsigned ChanStatusHwLoopBit = 4;
   localparam int unsigned ChanStatusGenerationShift = 8;
+  localparam int unsigned LoopModeHwBit = 8;
   localparam int signed TapOffsetLimit = 256;
 
   // Correlator visit slot, filled by the scheduler's preload
@@ -639,6 +714,9 @@ package mgb_pkg;
     logic                         latch_late;
     logic [BlockOffsetWidth-1:0]  latch_offset;
     logic                         loop_mode;
+    logic [ProfileWidth-1:0]      loop_profile;
+    logic                         loop_init;
+    logic                         mode_changed;
     logic [GenerationWidth-1:0]   generation;
     logic [CarrierPhaseWidth-1:0] carrier_phase;
     logic [CarrierRateWidth-1:0]  carrier_rate;
@@ -656,6 +734,11 @@ package mgb_pkg;
     logic [7:0]                   truncated_flags;
     logic [PeriodIndexWidth-1:0]  truncated_period_index;
     logic [GenerationWidth-1:0]   truncated_generation;
+    logic                         truncated_loop_mode;
+    logic [ProfileWidth-1:0]      truncated_profile;
+    logic [IntCountWidth-1:0]     truncated_int_periods;
+    logic [CarrierRateWidth-1:0]  truncated_carrier_rate;
+    logic [CodeRateWidth-1:0]     truncated_code_rate;
     logic                         commit_applied;
     logic                         commit_start;
     logic                         commit_late;
@@ -720,5 +803,42 @@ package mgb_pkg;
     logic [CodeIndexWidth-1:0]          next_index;
     logic [CodeFracWidth-1:0]           next_frac;
   } mgb_cg_stage_t;
+
+  // Code generator internals: chip window and LFSR constants of a loaded visit
+  localparam int unsigned CgRegisters = 2;
+  localparam int unsigned CgSteps = 8;
+  localparam int unsigned CgWindowWidth = 64;
+  localparam int unsigned CgFillWidth = 7;
+  localparam int unsigned CgSmallCountWidth = 4;
+  localparam int unsigned CgRelWidth = CodeIndexWidth - 8;
+
+  typedef struct packed {
+    logic [LfsrLengthWidth-1:0]              length;
+    logic [LfsrWidth-1:0]                    taps;
+    logic [LfsrWidth-1:0]                    insert;
+    logic [LfsrCountWidth-1:0]               reload;
+    logic [LfsrWidth-1:0]                    state;
+    logic [LfsrCountWidth-1:0]               count;
+    logic [LfsrCountWidth-1:0]               remaining;
+    logic [CgSteps-1:0][LfsrWidth-1:0]       masks;
+    logic [CgSteps-1:0][LfsrWidth-1:0]       init_states;
+    logic [CgSteps:0][CgSmallCountWidth-1:0] init_counts;
+  } mgb_cg_register_t;
+
+  typedef struct packed {
+    logic [ChannelWidth-1:0]            channel;
+    logic [CodeRateWidth-1:0]           rate;
+    logic                               mem_code;
+    logic [CodeMemAddrWidth-1:0]        mem_base;
+    logic [CgRelWidth-1:0]              last_word;
+    logic                               boc_odd;
+    logic                               epoch;
+    logic [CodeIndexWidth-1:0]          position;
+    logic [CodeIndexWidth-1:0]          distance;
+    logic [CodeIndexWidth-1:0]          length_less;
+    logic [CgWindowWidth-1:0]           window;
+    logic [CgFillWidth-1:0]             fill;
+    mgb_cg_register_t [CgRegisters-1:0] lfsr;
+  } mgb_cg_slot_t;
 
 endpackage

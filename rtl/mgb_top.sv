@@ -3,9 +3,19 @@
 // Samples enter through the ingest, which packs them, crosses them into the
 // core clock and keeps the four-block sample ring. The timebase tags each block
 // with its measurement epoch, the correlator visits every enabled channel for
-// each block with the code generator beside it, and the record writer carries
-// dumps, measurements and events to memory. The host interface holds the
-// registers and stages commits and NCO commands.
+// each block with the code generator beside it, the loop engine closes the
+// hardware loops on the dumps passing through it, and the record writer
+// carries dumps, measurements and events to memory. The host interface holds
+// the registers and stages commits, NCO commands and loop-mode changes.
+//
+// Acquisition engine
+//
+// The acquisition engine works beside the tracking path. It takes the
+// ingest's word stream for its snapshot and the front-end restart to cancel
+// a capture, reads the signal table, and reads memory codes through the code
+// memory's acquisition port, where tracking keeps priority. Its registers
+// are the host's window at 0x0B00, its events enter the record arbiter on
+// port 1, its end-of-search pulse sets ACQ_DONE, and it counts towards IDLE.
 module mgb_top
   import mgb_pkg::*;
 #(
@@ -68,6 +78,10 @@ module mgb_top
   localparam int unsigned NumChannels = Cfg.NumChannels;
   localparam int unsigned NumCommits = Cfg.NumCommits;
   localparam int unsigned NumSignals = Cfg.NumSignals;
+  localparam int unsigned RecordPorts = 2;
+  localparam int unsigned LoopRecordPort = 0;
+  localparam int unsigned AcqRecordPort = 1;
+  localparam int unsigned BurstCountWidth = $clog2(Cfg.MaxBursts + 1) + 1;
 
   // Resets, released synchronously. The ingest and the timebase synchronize
   // each domain's reset again inside. The front-end reset reaches both of them
@@ -140,110 +154,141 @@ module mgb_top
       };
 
   // Front-end index from the timebase to the packer
-  logic             [SampleIndexWidth-1:0] fe_index;
-  logic                                    fe_accept;
+  logic              [SampleIndexWidth-1:0] fe_index;
+  logic                                     fe_accept;
 
   // Blocks: ingest to timebase to correlator
-  logic                                    block_valid;
-  logic                                    block_ready;
-  mgb_block_t                              block;
-  logic                                    tag_valid;
-  logic                                    tag_ready;
-  mgb_block_tag_t                          tag;
+  logic                                     block_valid;
+  logic                                     block_ready;
+  mgb_block_t                               block;
+  logic                                     tag_valid;
+  logic                                     tag_ready;
+  mgb_block_tag_t                           tag;
 
   // Ring port and slot release
-  logic                                    ring_req_valid;
-  logic                                    ring_req_ready;
-  mgb_ring_req_t                           ring_req;
-  logic                                    ring_rsp_valid;
-  mgb_ring_rsp_t                           ring_rsp;
-  logic                                    release_valid;
-  logic             [       SlotWidth-1:0] release_slot;
+  logic                                     ring_req_valid;
+  logic                                     ring_req_ready;
+  mgb_ring_req_t                            ring_req;
+  logic                                     ring_rsp_valid;
+  mgb_ring_rsp_t                            ring_rsp;
+  logic                                     release_valid;
+  logic              [       SlotWidth-1:0] release_slot;
 
   // Word stream for the acquisition engine
-  logic                                    word_valid;
-  mgb_word_t                               word;
+  logic                                     word_valid;
+  mgb_word_t                                word;
 
   // Ingest status
-  logic                                    fifo_drop;
-  logic                                    block_lost;
-  logic                                    slot_busy;
-  logic                                    fe_restart;
-  logic                                    fe_running;
-  logic             [SampleIndexWidth-1:0] sample_index;
+  logic                                     fifo_drop;
+  logic                                     block_lost;
+  logic                                     slot_busy;
+  logic                                     fe_restart;
+  logic                                     fe_running;
+  logic              [SampleIndexWidth-1:0] sample_index;
 
   // Timebase control
-  logic                                    pulse_valid;
-  logic                                    pulse_ready;
-  mgb_pulse_cfg_t                          pulse_cfg;
-  logic                                    mark_valid;
-  mgb_mark_t                               mark;
-  logic                                    epoch_load;
-  logic                                    epoch_stop;
-  mgb_epoch_cfg_t                          epoch_cfg;
-  logic                                    epoch_enabled;
-  logic                                    epoch_cancelled;
+  logic                                     pulse_valid;
+  logic                                     pulse_ready;
+  mgb_pulse_cfg_t                           pulse_cfg;
+  logic                                     mark_valid;
+  mgb_mark_t                                mark;
+  logic                                     epoch_load;
+  logic                                     epoch_stop;
+  mgb_epoch_cfg_t                           epoch_cfg;
+  logic                                     epoch_enabled;
+  logic                                     epoch_cancelled;
 
   // Code generator
-  mgb_signal_t      [      NumSignals-1:0] signals;
-  logic                                    cg_load_valid;
-  logic                                    cg_load_ready;
-  mgb_cg_load_t                            cg_load;
-  logic                                    cg_group_valid;
-  logic                                    cg_group_ready;
-  mgb_cg_group_t                           cg_group;
-  logic                                    cg_store_valid;
-  logic             [    ChannelWidth-1:0] cg_store_channel;
-  mgb_code_ctx_t                           cg_store;
-  logic                                    cm_req_valid;
-  logic                                    cm_req_ready;
-  mgb_cm_host_req_t                        cm_req;
-  logic                                    cm_rsp_valid;
-  mgb_cm_host_rsp_t                        cm_rsp;
-  logic                                    cm_acq_req_ready;
-  logic                                    cm_acq_rsp_valid;
-  mgb_cm_acq_rsp_t                         cm_acq_rsp;
+  mgb_signal_t       [      NumSignals-1:0] signals;
+  logic                                     cg_load_valid;
+  logic                                     cg_load_ready;
+  mgb_cg_load_t                             cg_load;
+  logic                                     cg_group_valid;
+  logic                                     cg_group_ready;
+  mgb_cg_group_t                            cg_group;
+  logic                                     cg_store_valid;
+  logic              [    ChannelWidth-1:0] cg_store_channel;
+  mgb_code_ctx_t                            cg_store;
+  logic                                     cm_req_valid;
+  logic                                     cm_req_ready;
+  mgb_cm_host_req_t                         cm_req;
+  logic                                     cm_rsp_valid;
+  mgb_cm_host_rsp_t                         cm_rsp;
+  logic                                     cm_acq_req_valid;
+  logic                                     cm_acq_req_ready;
+  mgb_cm_acq_req_t                          cm_acq_req;
+  logic                                     cm_acq_rsp_valid;
+  mgb_cm_acq_rsp_t                          cm_acq_rsp;
 
   // Host requests to the correlator
-  logic                                    commit_req_valid;
-  logic                                    commit_req_ready;
-  mgb_commit_req_t                         commit_req;
-  logic                                    commit_rsp_valid;
-  mgb_commit_rsp_t                         commit_rsp;
-  logic                                    cmd_req_valid;
-  logic                                    cmd_req_ready;
-  mgb_cmd_req_t                            cmd_req;
-  logic                                    cmd_rsp_valid;
-  mgb_cmd_rsp_t                            cmd_rsp;
-  logic                                    corr_stop;
-  logic                                    corr_stopped;
-  logic                                    corr_busy;
-  logic             [     NumChannels-1:0] chan_error_clear;
-  mgb_chan_status_t [     NumChannels-1:0] chan_status;
-  logic             [     NumChannels-1:0] chan_enable;
-  logic             [     NumChannels-1:0] chan_error;
-  logic             [      NumCommits-1:0] commit_used;
-  logic             [ BlockIndexWidth-1:0] block_index;
-  logic                                    chan_error_irq;
-  logic                                    corr_block_lost;
+  logic                                     commit_req_valid;
+  logic                                     commit_req_ready;
+  mgb_commit_req_t                          commit_req;
+  logic                                     commit_rsp_valid;
+  mgb_commit_rsp_t                          commit_rsp;
+  logic                                     cmd_req_valid;
+  logic                                     cmd_req_ready;
+  mgb_cmd_req_t                             cmd_req;
+  logic                                     cmd_rsp_valid;
+  mgb_cmd_rsp_t                             cmd_rsp;
+  logic                                     mode_req_valid;
+  logic                                     mode_req_ready;
+  mgb_mode_req_t                            mode_req;
+  logic                                     mode_rsp_valid;
+  mgb_mode_rsp_t                            mode_rsp;
+  logic                                     corr_stop;
+  logic                                     corr_stopped;
+  logic                                     corr_busy;
+  logic              [     NumChannels-1:0] chan_error_clear;
+  mgb_chan_status_t  [     NumChannels-1:0] chan_status;
+  logic              [     NumChannels-1:0] chan_enable;
+  logic              [     NumChannels-1:0] chan_error;
+  logic              [      NumCommits-1:0] commit_used;
+  logic              [ BlockIndexWidth-1:0] block_index;
+  logic                                     chan_error_irq;
+  logic                                     corr_block_lost;
+
+  // Loop engine
+  logic                                     item_valid;
+  logic                                     item_ready;
+  mgb_loop_item_t                           item;
+  mgb_loop_profile_t [     NumProfiles-1:0] profiles;
+  logic                                     loop_rec_valid;
+  logic                                     loop_rec_ready;
+  mgb_rec_item_t                            loop_rec;
+  logic                                     loop_idle;
 
   // Records
-  logic                                    rec_valid;
-  mgb_rec_item_t                           rec;
-  mgb_ring_cfg_t    [        NumRings-1:0] ring_cfg;
-  mgb_ring_status_t [        NumRings-1:0] ring_status;
-  logic             [        NumRings-1:0] ring_drops_clear;
-  logic             [        NumRings-1:0] ring_advance;
-  logic             [        NumRings-1:0] ring_halt;
-  logic                                    record_drop;
-  logic                                    queue_drop;
-  logic                                    rec_idle;
+  logic              [     RecordPorts-1:0] arb_in_valid;
+  logic              [     RecordPorts-1:0] arb_in_ready;
+  mgb_rec_item_t     [     RecordPorts-1:0] arb_in_item;
+  logic                                     rec_valid;
+  logic                                     rec_ready;
+  mgb_rec_item_t                            rec;
+  mgb_ring_cfg_t     [        NumRings-1:0] ring_cfg;
+  mgb_ring_status_t  [        NumRings-1:0] ring_status;
+  logic              [        NumRings-1:0] ring_drops_clear;
+  logic              [        NumRings-1:0] ring_advance;
+  logic              [        NumRings-1:0] ring_halt;
+  logic                                     record_drop;
+  logic                                     queue_drop;
+  logic                                     rec_idle;
+  logic                                     record_path_idle;
 
-  // Loop engine return path, idle until the loop engine is fitted
-  logic                                    loop_cmd_valid;
-  mgb_loop_cmd_t                           loop_cmd;
-  assign loop_cmd_valid = 1'b0;
-  assign loop_cmd = '0;
+  // Loop engine return path
+  logic                                     loop_cmd_valid;
+  mgb_loop_cmd_t                            loop_cmd;
+
+  // Acquisition engine
+  logic                                     acq_reg_req_valid;
+  logic                                     acq_reg_req_ready;
+  mgb_acq_reg_req_t                         acq_reg_req;
+  logic                                     acq_reg_rsp_valid;
+  mgb_acq_reg_rsp_t                         acq_reg_rsp;
+  logic                                     acq_rec_valid;
+  mgb_rec_item_t                            acq_rec;
+  logic                                     acq_done;
+  logic                                     acq_idle;
 
   // Sample ingest
   mgb_ingest #(
@@ -343,6 +388,11 @@ module mgb_top
       .cmd_req_i         (cmd_req),
       .cmd_rsp_valid_o   (cmd_rsp_valid),
       .cmd_rsp_o         (cmd_rsp),
+      .mode_req_valid_i  (mode_req_valid),
+      .mode_req_ready_o  (mode_req_ready),
+      .mode_req_i        (mode_req),
+      .mode_rsp_valid_o  (mode_rsp_valid),
+      .mode_rsp_o        (mode_rsp),
       .stop_i            (corr_stop),
       .stopped_o         (corr_stopped),
       .busy_o            (corr_busy),
@@ -354,10 +404,77 @@ module mgb_top
       .block_index_o     (block_index),
       .chan_error_irq_o  (chan_error_irq),
       .block_lost_o      (corr_block_lost),
-      .rec_valid_o       (rec_valid),
-      .rec_o             (rec),
+      .item_valid_o      (item_valid),
+      .item_ready_i      (item_ready),
+      .item_o            (item),
       .loop_cmd_valid_i  (loop_cmd_valid),
       .loop_cmd_i        (loop_cmd)
+  );
+
+  // Loop engine
+  mgb_loop #(
+      .Cfg(Cfg)
+  ) u_loop (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .item_valid_i(item_valid),
+      .item_ready_o(item_ready),
+      .item_i      (item),
+      .profiles_i  (profiles),
+      .cmd_valid_o (loop_cmd_valid),
+      .cmd_o       (loop_cmd),
+      .rec_valid_o (loop_rec_valid),
+      .rec_ready_i (loop_rec_ready),
+      .rec_o       (loop_rec),
+      .idle_o      (loop_idle)
+  );
+
+  // Acquisition engine
+  mgb_acq #(
+      .Cfg(Cfg)
+  ) u_acq (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .word_valid_i   (word_valid),
+      .word_i         (word),
+      .fe_restart_i   (fe_restart),
+      .signals_i      (signals),
+      .cm_req_valid_o (cm_acq_req_valid),
+      .cm_req_ready_i (cm_acq_req_ready),
+      .cm_req_o       (cm_acq_req),
+      .cm_rsp_valid_i (cm_acq_rsp_valid),
+      .cm_rsp_i       (cm_acq_rsp),
+      .reg_req_valid_i(acq_reg_req_valid),
+      .reg_req_ready_o(acq_reg_req_ready),
+      .reg_req_i      (acq_reg_req),
+      .reg_rsp_valid_o(acq_reg_rsp_valid),
+      .reg_rsp_o      (acq_reg_rsp),
+      .rec_valid_o    (acq_rec_valid),
+      .rec_ready_i    (arb_in_ready[AcqRecordPort]),
+      .rec_o          (acq_rec),
+      .done_o         (acq_done),
+      .idle_o         (acq_idle)
+  );
+
+  // Record arbiter
+  assign arb_in_valid[LoopRecordPort] = loop_rec_valid;
+  assign arb_in_item[LoopRecordPort] = loop_rec;
+  assign loop_rec_ready = arb_in_ready[LoopRecordPort];
+  assign arb_in_valid[AcqRecordPort] = acq_rec_valid;
+  assign arb_in_item[AcqRecordPort] = acq_rec;
+
+  mgb_record_arb #(
+      .NumPorts(RecordPorts),
+      .item_t  (mgb_rec_item_t)
+  ) u_record_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .in_valid_i (arb_in_valid),
+      .in_ready_o (arb_in_ready),
+      .in_item_i  (arb_in_item),
+      .out_valid_o(rec_valid),
+      .out_ready_i(rec_ready),
+      .out_item_o (rec)
   );
 
   // Code generator and code memory
@@ -381,9 +498,9 @@ module mgb_top
       .cm_host_req_i      (cm_req),
       .cm_host_rsp_valid_o(cm_rsp_valid),
       .cm_host_rsp_o      (cm_rsp),
-      .cm_acq_req_valid_i (1'b0),
+      .cm_acq_req_valid_i (cm_acq_req_valid),
       .cm_acq_req_ready_o (cm_acq_req_ready),
-      .cm_acq_req_i       ('0),
+      .cm_acq_req_i       (cm_acq_req),
       .cm_acq_rsp_valid_o (cm_acq_rsp_valid),
       .cm_acq_rsp_o       (cm_acq_rsp)
   );
@@ -406,6 +523,12 @@ module mgb_top
       .cmd_req_o         (cmd_req),
       .cmd_rsp_valid_i   (cmd_rsp_valid),
       .cmd_rsp_i         (cmd_rsp),
+      .mode_req_valid_o  (mode_req_valid),
+      .mode_req_ready_i  (mode_req_ready),
+      .mode_req_o        (mode_req),
+      .mode_rsp_valid_i  (mode_rsp_valid),
+      .mode_rsp_i        (mode_rsp),
+      .profiles_o        (profiles),
       .stop_o            (corr_stop),
       .stopped_i         (corr_stopped),
       .corr_busy_i       (corr_busy),
@@ -445,7 +568,14 @@ module mgb_top
       .record_drop_i     (record_drop),
       .queue_drop_i      (queue_drop),
       .ring_drops_clear_o(ring_drops_clear),
-      .rec_idle_i        (rec_idle),
+      .rec_idle_i        (record_path_idle),
+      .acq_req_valid_o   (acq_reg_req_valid),
+      .acq_req_ready_i   (acq_reg_req_ready),
+      .acq_req_o         (acq_reg_req),
+      .acq_rsp_valid_i   (acq_reg_rsp_valid),
+      .acq_rsp_i         (acq_reg_rsp),
+      .acq_done_i        (acq_done),
+      .acq_idle_i        (acq_idle),
       .irq_o             (irq_o)
   );
 
@@ -456,6 +586,7 @@ module mgb_top
       .clk_i             (clk_i),
       .rst_ni            (core_rst_n),
       .rec_valid_i       (rec_valid),
+      .rec_ready_o       (rec_ready),
       .rec_i             (rec),
       .ring_cfg_i        (ring_cfg),
       .ring_status_o     (ring_status),
@@ -470,10 +601,114 @@ module mgb_top
       .axi_rsp_i         (axi_rsp)
   );
 
-  // The word stream and the acquisition port of the code memory wait for the
-  // acquisition engine.
-  logic unused_acq;
-  assign unused_acq = ^{word_valid, word, cm_acq_req_ready, cm_acq_rsp_valid, cm_acq_rsp,
-                        corr_block_lost};
+  // Records in the loop engine or the arbiter count as queued for IDLE
+  assign record_path_idle = rec_idle && loop_idle && !loop_rec_valid && !rec_valid;
+
+  // The host counts lost blocks from the ingest
+  logic unused_block_lost;
+  assign unused_block_lost = corr_block_lost;
+
+`ifndef SYNTHESIS
+  // AXI4-Lite slave: responses held with a stable payload until taken
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable(
+      s_axil_bresp_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable(
+      {s_axil_rdata_o, s_axil_rresp_o}
+  ));
+
+  // AXI4-Lite requests, as the interface requires of the host
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   s_axil_awvalid_i && !s_axil_awready_o |=> s_axil_awvalid_i && $stable(
+      s_axil_awaddr_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   s_axil_wvalid_i && !s_axil_wready_o |=> s_axil_wvalid_i && $stable(
+      {s_axil_wdata_i, s_axil_wstrb_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   s_axil_arvalid_i && !s_axil_arready_o |=> s_axil_arvalid_i && $stable(
+      s_axil_araddr_i
+  ));
+
+  // AXI4 master: address and data held with a stable payload until taken
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(
+      {
+        m_axi_awid_o,
+        m_axi_awaddr_o,
+        m_axi_awlen_o,
+        m_axi_awsize_o,
+        m_axi_awburst_o,
+        m_axi_awcache_o,
+        m_axi_awprot_o
+      }
+  ));
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(
+      {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}
+  ));
+
+  // Burst accounting
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic [7:0] w_beat_q;
+  logic [BurstCountWidth-1:0] data_open_q;
+  logic [BurstCountWidth-1:0] response_open_q;
+  logic [BurstCountWidth-1:0] burst_open_q;
+
+  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+  assign w_fire  = m_axi_wvalid_o && m_axi_wready_i;
+  assign b_fire  = m_axi_bvalid_i && m_axi_bready_o;
+
+  always_ff @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      w_beat_q <= '0;
+      data_open_q <= '0;
+      response_open_q <= '0;
+      burst_open_q <= '0;
+    end else begin
+      if (w_fire) begin
+        w_beat_q <= m_axi_wlast_o ? '0 : w_beat_q + 1'b1;
+      end
+      // AW taken, last W beat not yet
+      data_open_q <= data_open_q + BurstCountWidth'(aw_fire) -
+          BurstCountWidth'(w_fire && m_axi_wlast_o);
+      // last W beat taken, B not yet
+      response_open_q <= response_open_q + BurstCountWidth'(w_fire && m_axi_wlast_o) -
+          BurstCountWidth'(b_fire);
+      // AW taken, B not yet
+      burst_open_q <= burst_open_q + BurstCountWidth'(aw_fire) - BurstCountWidth'(b_fire);
+    end
+  end
+
+  // WLAST on the last beat, and no W beat ahead of its AW
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   w_fire |-> m_axi_wlast_o == (w_beat_q == m_axi_awlen_o));
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   w_fire |-> data_open_q != '0 || aw_fire);
+
+  // At most MaxBursts outstanding
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   burst_open_q <= BurstCountWidth'(Cfg.MaxBursts));
+
+  // Every B answers a burst whose data has been sent, on the one ID in use
+  assert property (@(posedge clk_i) disable iff (!core_rst_n)
+                   m_axi_bvalid_i |-> response_open_q != '0 && m_axi_bid_i == m_axi_awid_o);
+
+  // Neither bus takes or offers a transfer while the logic behind it is in
+  // reset, nor in the two cycles that the synchronized release takes
+  logic bus_quiet;
+  assign bus_quiet = !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o &&
+      !s_axil_bvalid_o && !s_axil_rvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o &&
+      !m_axi_bready_o;
+
+  assert property (@(posedge clk_i) !rst_ni |-> bus_quiet);
+  assert property (@(posedge clk_i) !rst_ni ##1 rst_ni |-> bus_quiet ##1 bus_quiet);
+`endif
 
 endmodule
+

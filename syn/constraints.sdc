@@ -86,8 +86,10 @@ set_false_path -from [get_ports time_mark_i]
 # synchronizers, which take it asynchronously and release it on fe_clk_i.
 set_false_path -from [get_ports fe_rst_ni]
 
-# The assertion of rst_ni clears every core flop asynchronously and needs no
-# timing. Its release stays timed against clk_i, because the correlator, code
-# generator, host interface and record writer take rst_ni on their flops
-# directly rather than through a reset synchronizer.
+# rst_ni reaches only the clear pins of the core reset synchronizers (the one
+# in mgb_top and those in the ingest and the timebase). Every other core flop
+# is reset by a synchronizer output. The assertion clears the synchronizers
+# asynchronously and needs no timing, so its falling edge is cut. The rising
+# edge keeps the clk_i input delay, so recovery and removal are still checked
+# at the first stage of each synchronizer.
 set_false_path -fall_from [get_ports rst_ni]

@@ -5,13 +5,14 @@ BUILD_DIR ?= $(ROOT)/build/model
 BUILD ?= $(BUILD_DIR)
 SEEDS ?= 200
 
-SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_selftest.cpp
+SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_loop.cpp \
+           $(ROOT)/dv/model/mgb_model_selftest.cpp
 
 .PHONY: test build run clean
 
 build: $(BUILD)/mgb_model_selftest
 
-$(BUILD)/mgb_model_selftest: $(SOURCES) $(ROOT)/dv/model/mgb_model.h
+$(BUILD)/mgb_model_selftest: $(SOURCES) $(wildcard $(ROOT)/dv/model/*.h)
 	mkdir -p $(BUILD)
 	g++ -O2 -std=c++17 -Wall -Wextra -o $@ $(SOURCES)
 

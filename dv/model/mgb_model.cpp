@@ -128,6 +128,10 @@ void Model::reset() {
   options_[kOptEpochOffEvent] = 1;
   options_[kOptCheckClosedForm] = 1;
   options_[kOptRestartEvents] = 1;
+  options_[kOptLoopEngine] = 0;
+  options_[kOptLoopStaleEvent] = 1;
+  loop_.reset();
+  loop_returns_.clear();
   warnings_.clear();
 }
 
@@ -251,6 +255,7 @@ uint64_t Model::get_word(uint64_t word_index) const {
 // ---------------------------------------------------------------- records
 
 void Model::emit(Record &record, int ring, int visit_channel) {
+  if (options_[kOptLoopEngine]) loop_item(int((record.beat[0] >> 8) & 63), ring, record);
   record.ring = ring;
   record.group = 2 * step_;
   record.channel = visit_channel;
@@ -282,7 +287,7 @@ int Model::commit(const Commit &request) {
   if (commit_count_ >= kCommitEntries) return kCommitFull;
   const ChanCfg &cfg = request.cfg;
   bool valid = cfg.int_periods != 0 && request.track.int_count != 0 &&
-               request.track.int_count <= cfg.int_periods && cfg.loop_mode == 0;
+               request.track.int_count <= cfg.int_periods;
   for (int t = 0; t < kTaps; ++t) valid = valid && cfg.tap_offset[t] >= -256 && cfg.tap_offset[t] <= 256;
   if (!valid) return kCommitInvalid;
   commits_[c] = request;
@@ -411,6 +416,7 @@ void Model::block_tagged(int kind, uint64_t block, const BlockTag &tag) {
       }
     }
     if (chans_[c].enabled) visit(c, block, lost, tag);
+    settle_loop_commands(block);
   }
   blocks_.erase(block);
   present_.erase(block);
@@ -479,9 +485,10 @@ void Model::apply_commit(Channel &ch, int index, const Commit &request, uint64_t
   ch.cfg = request.cfg;
 
   // 3. track, pending command, generation
-  if (ch.has_command) {
+  if (ch.has_command || ch.has_loop_command) {
     emit_event(kEvCommandCancelled, index, 0, ch.generation, block, 0, index);
     ch.has_command = false;
+    ch.has_loop_command = false;
   }
   ch.generation = (ch.generation + 1) & 0xff;
   load_track(ch, request.track, block);
@@ -490,8 +497,11 @@ void Model::apply_commit(Channel &ch, int index, const Commit &request, uint64_t
   ch.invalid = false;
   for (int t = 0; t < kTaps; ++t) ch.acc_i[t] = ch.acc_q[t] = 0;
 
-  // 4. enable
+  // 4. enable, and the loop state from the committed rates
   ch.enabled = request.start;
+  ch.has_loop_command = false;
+  ch.mode_pending = false;
+  loop_init(index, block);
 
   // 5. report
   emit_event(kEvCommitApplied, index, 0, ch.generation, block, request.start ? 1 : 0, index);
@@ -499,6 +509,19 @@ void Model::apply_commit(Channel &ch, int index, const Commit &request, uint64_t
 
 void Model::visit(int index, uint64_t block, bool lost, const BlockTag &tag) {
   Channel &ch = chans_[index];
+
+  // loop-mode change reported for this block
+  if (ch.mode_pending && block >= ch.mode_block) {
+    if (block > ch.mode_block) warn("loop_mode_at: effective block was skipped");
+    ch.mode_pending = false;
+    ch.cfg.loop_mode = ch.mode_hw ? 1 : 0;
+    ch.generation = (ch.generation + 1) & 0xff;
+    emit_event(kEvLoopMode, index, 0, ch.generation, block, ch.mode_hw ? 1 : 0, index);
+    if (ch.mode_hw) loop_init(index, block);
+  }
+
+  // loop engine command from the last dump
+  apply_loop_command(ch, index, block);
 
   // pending host command
   if (ch.has_command) {
@@ -778,7 +801,90 @@ ChannelView Model::view(int channel) const {
   v.period_index = ch.period_index;
   v.commit_pending = commit_pending_[channel & 63];
   v.command_pending = ch.has_command;
+  v.hw_loop = ch.cfg.loop_mode != 0;
   return v;
+}
+
+// ---------------------------------------------------------------- loop engine
+
+void Model::set_profile(int profile, const uint32_t words[kProfileWords]) {
+  loop_.set_profile(profile, words);
+}
+
+void Model::loop_mode_at(int channel, bool hw_loop, uint64_t effective_block) {
+  Channel &ch = chans_[channel & 63];
+  if (effective_block < next_block_) warn("loop_mode_at: effective block already processed");
+  ch.mode_pending = true;
+  ch.mode_hw = hw_loop;
+  ch.mode_block = effective_block & kBlockMask;
+}
+
+// one record on its way from the correlator through the loop engine
+void Model::loop_item(int channel, int ring, Record &record) {
+  const Channel &ch = chans_[channel];
+  LoopItem item;
+  item.kind = kLoopItemRecord;
+  item.hw_loop = ch.cfg.loop_mode != 0;
+  item.profile = ch.cfg.loop_profile;
+  item.int_periods = ch.cfg.int_periods;
+  item.carrier_rate = ch.carrier_rate;
+  item.code_rate = ch.code_rate;
+  item.ring = ring;
+  for (int b = 0; b < 8; ++b) item.beat[b] = record.beat[b];
+  const LoopOutput out = loop_.process(item);
+  for (int b = 0; b < 8; ++b) record.beat[b] = out.beat[b];
+  if (out.has_command) loop_returns_.push_back({channel, out.command});
+  const std::string text = loop_.take_warnings();
+  if (!text.empty()) warn(text.substr(0, text.size() - 1));
+}
+
+void Model::loop_init(int channel, uint64_t block) {
+  (void)block;
+  if (!options_[kOptLoopEngine]) return;
+  const Channel &ch = chans_[channel];
+  LoopItem item;
+  item.kind = kLoopItemInit;
+  item.hw_loop = ch.cfg.loop_mode != 0;
+  item.profile = ch.cfg.loop_profile;
+  item.int_periods = ch.cfg.int_periods;
+  item.carrier_rate = ch.carrier_rate;
+  item.code_rate = ch.code_rate;
+  item.beat[0] = header(0, channel, 0, ch.generation);
+  loop_.process(item);
+}
+
+// Commands reach the correlator within the visit that follows their dump, so their
+// generation is compared once the dump's visit and any commit in it are done.
+void Model::settle_loop_commands(uint64_t block) {
+  for (const auto &entry : loop_returns_) {
+    Channel &ch = chans_[entry.first];
+    const LoopCommand &cmd = entry.second;
+    if (cmd.generation != ch.generation) {
+      if (options_[kOptLoopStaleEvent]) {
+        emit_event(kEvCommandStale, entry.first, 0, ch.generation, block, 0, -1);
+      }
+      continue;
+    }
+    if (!cmd.has_command) continue;
+    ch.has_loop_command = true;
+    ch.loop_command = cmd;
+  }
+  loop_returns_.clear();
+}
+
+void Model::apply_loop_command(Channel &ch, int index, uint64_t block) {
+  if (!ch.has_loop_command) return;
+  ch.has_loop_command = false;
+  if (ch.loop_command.generation != ch.generation) {
+    if (options_[kOptLoopStaleEvent]) {
+      emit_event(kEvCommandStale, index, 0, ch.generation, block, 0, index);
+    }
+    return;
+  }
+  ch.carrier_rate = ch.loop_command.carrier_rate;
+  ch.code_rate = ch.loop_command.code_rate;
+  if (ch.loop_command.align) ch.int_count = ch.loop_command.int_count & 0xff;
+  set_anchor(ch, block);
 }
 
 }  // namespace mgb

@@ -10,6 +10,8 @@
 #include <string>
 #include <vector>
 
+#include "mgb_model_loop.h"
+
 namespace mgb {
 
 constexpr int kChannels = 64;
@@ -35,7 +37,8 @@ enum EventCode {
   kEvCommandCancelled = 6,
   kEvBlockLost = 7,
   kEvChannelError = 8,
-  kEvFrontEndRestart = 9
+  kEvFrontEndRestart = 9,
+  kEvLoopMode = 11
 };
 
 // Refusal codes returned when a request is posted
@@ -47,7 +50,9 @@ enum Option {
   kOptBlockLostEvent = 0,    // emit event 7 for every lost block
   kOptEpochOffEvent = 1,     // mark a cancelled schedule on restart markers (event 9, beat 4)
   kOptCheckClosedForm = 2,   // compare stepped NCOs with closed form
-  kOptRestartEvents = 3      // emit events 3, 6 and 9 at a front-end restart
+  kOptRestartEvents = 3,     // emit events 3, 6 and 9 at a front-end restart
+  kOptLoopEngine = 4,        // pass records through the loop engine and apply its commands
+  kOptLoopStaleEvent = 5     // report a loop command whose generation is stale (event 5)
 };
 
 struct Signal {
@@ -168,6 +173,15 @@ struct Channel {
 
   bool has_command = false;
   Command command;
+
+  // loop engine command waiting for the channel's next visit
+  bool has_loop_command = false;
+  LoopCommand loop_command;
+
+  // loop-mode change waiting for the block the engine reported
+  bool mode_pending = false;
+  bool mode_hw = false;
+  uint64_t mode_block = 0;
 };
 
 struct ChannelView {
@@ -184,6 +198,7 @@ struct ChannelView {
   int period_index;
   bool commit_pending;
   bool command_pending;
+  bool hw_loop;
 };
 
 struct BlockTag {
@@ -211,6 +226,11 @@ class Model {
               bool next_visit, int generation);
   int command_at(int channel, uint32_t carrier_rate, uint32_t code_rate, uint64_t target,
                  bool next_visit, int generation, uint64_t effective_block);
+
+  // loop engine: profiles, and a loop-mode change at the block its event reported
+  void set_profile(int profile, const uint32_t words[kProfileWords]);
+  void loop_mode_at(int channel, bool hw_loop, uint64_t effective_block);
+  const Loop &loop() const { return loop_; }
 
   // measurement epochs
   void epoch_schedule(bool enable, uint64_t start, uint32_t period);
@@ -267,6 +287,10 @@ class Model {
   void check_closed_form(const Channel &ch, uint64_t sample, uint64_t phi, uint32_t p_int,
                          uint32_t p_frac);
   int chip_at(Channel &ch, int64_t pos);
+  void loop_item(int channel, int kind, Record &record);
+  void loop_init(int channel, uint64_t block);
+  void settle_loop_commands(uint64_t block);
+  void apply_loop_command(Channel &ch, int index, uint64_t block);
   void warn(const std::string &text);
 
   Signal signals_[kSignals];
@@ -282,6 +306,9 @@ class Model {
 
   std::map<uint64_t, std::array<uint64_t, 64>> blocks_;
   std::map<uint64_t, uint64_t> present_;  // block -> bit mask of words present
+
+  Loop loop_;
+  std::vector<std::pair<int, LoopCommand>> loop_returns_;
 
   std::deque<Record> out_[3];
   int64_t step_ = 0;

@@ -189,6 +189,23 @@ void mgbm_clear_error(void *handle, int channel) { model_of(handle)->clear_error
 
 long long mgbm_next_block(void *handle) { return (long long)model_of(handle)->next_block(); }
 
+void mgbm_set_profile(void *handle, int profile, const svBitVecVal *words) {
+  uint32_t w[mgb::kProfileWords];
+  for (int k = 0; k < mgb::kProfileWords; ++k) w[k] = uint32_t(words[k]);
+  model_of(handle)->set_profile(profile, w);
+}
+
+void mgbm_loop_mode_at(void *handle, int channel, int hw_loop, long long effective_block) {
+  model_of(handle)->loop_mode_at(channel, hw_loop != 0, uint64_t(effective_block));
+}
+
+int mgbm_hw_loop(void *handle, int channel) { return model_of(handle)->view(channel).hw_loop ? 1 : 0; }
+
+// loop status of a channel as a measurement record would show it
+long long mgbm_loop_status(void *handle, int channel) {
+  return (long long)mgb::Loop::status_of(model_of(handle)->loop().state(channel));
+}
+
 const char *mgbm_warnings(void *handle) {
   warning_text = model_of(handle)->take_warnings();
   return warning_text.c_str();

@@ -8,6 +8,8 @@ package mgb_model_pkg;
   localparam int OptEpochOffEvent = 1;
   localparam int OptCheckClosedForm = 2;
   localparam int OptRestartEvents = 3;
+  localparam int OptLoopEngine = 4;
+  localparam int OptLoopStaleEvent = 5;
 
   // Commit outcomes at posting
   localparam int CommitOk = 0;
@@ -184,6 +186,25 @@ package mgb_model_pkg;
     int channel
   );
   import "DPI-C" function longint mgbm_next_block(chandle handle);
+  import "DPI-C" function void mgbm_set_profile(
+    chandle handle,
+    int profile,
+    input bit [255:0] words
+  );
+  import "DPI-C" function void mgbm_loop_mode_at(
+    chandle handle,
+    int channel,
+    int hw_loop,
+    longint effective_block
+  );
+  import "DPI-C" function int mgbm_hw_loop(
+    chandle handle,
+    int channel
+  );
+  import "DPI-C" function longint mgbm_loop_status(
+    chandle handle,
+    int channel
+  );
   import "DPI-C" function string mgbm_warnings(chandle handle);
 
   // One expected record with the block step that produced it
@@ -397,9 +418,135 @@ package mgb_model_pkg;
       return mgbm_next_block(handle);
     endfunction
 
+    // loop profile words as the host wrote them
+    function void set_profile(int profile, mgb_loop_profile_t words);
+      mgbm_set_profile(handle, profile, 256'(words));
+    endfunction
+
+    // a loop-mode change at the block of the engine's "loop mode changed" event
+    function void loop_mode_at(int channel, bit hw_loop, longint unsigned effective_block);
+      mgbm_loop_mode_at(handle, channel, int'(hw_loop), effective_block);
+    endfunction
+
+    function bit hw_loop(int channel);
+      return mgbm_hw_loop(handle, channel) != 0;
+    endfunction
+
+    function logic [63:0] loop_status(int channel);
+      return mgbm_loop_status(handle, channel);
+    endfunction
+
     // model warnings since the last call (an empty string when none)
     function string warnings();
       return mgbm_warnings(handle);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------- loop engine
+
+  import "DPI-C" function chandle mgbl_new();
+  import "DPI-C" function void mgbl_free(chandle handle);
+  import "DPI-C" function void mgbl_reset(chandle handle);
+  import "DPI-C" function void mgbl_set_profile(
+    chandle handle,
+    int profile,
+    input bit [255:0] words
+  );
+  import "DPI-C" function int mgbl_item(
+    chandle handle,
+    int kind,
+    int hw_loop,
+    int profile,
+    int int_periods,
+    int carrier_rate,
+    int code_rate,
+    int ring,
+    input bit [511:0] record,
+    output bit [511:0] out_record,
+    output int out_ring,
+    output int has_command,
+    output int cmd_channel,
+    output int cmd_generation,
+    output int cmd_has_command,
+    output int cmd_carrier_rate,
+    output int cmd_code_rate,
+    output int cmd_align,
+    output int cmd_int_count
+  );
+  import "DPI-C" function int mgbl_state_valid(
+    chandle handle,
+    int channel
+  );
+  import "DPI-C" function string mgbl_warnings(chandle handle);
+
+  // What one loop-engine item gives
+  typedef struct {
+    bit            has_record;
+    mgb_rec_item_t rec;
+    bit            has_command;
+    mgb_loop_cmd_t cmd;
+  } mgb_loop_out_t;
+
+  class mgb_loop_model;
+    chandle handle;
+
+    function new();
+      handle = mgbl_new();
+    endfunction
+
+    // every channel's loop state unknown, as after a reset of the engine
+    function void reset();
+      mgbl_reset(handle);
+    endfunction
+
+    function void set_profile(int profile, mgb_loop_profile_t words);
+      mgbl_set_profile(handle, profile, 256'(words));
+    endfunction
+
+    function mgb_loop_out_t item(mgb_loop_item_t in);
+      mgb_loop_out_t out;
+      bit [511:0] bits;
+      int ring, has_command, channel, generation, has, carrier, code, align, count;
+      out.has_record = mgbl_item(
+          handle,
+          int'(in.kind),
+          int'(in.hw_loop),
+          int'(in.profile),
+          int'(in.int_periods),
+          in.carrier_rate,
+          in.code_rate,
+          int'(in.rec.ring),
+          512'(in.rec.record),
+          bits,
+          ring,
+          has_command,
+          channel,
+          generation,
+          has,
+          carrier,
+          code,
+          align,
+          count
+      ) != 0;
+      out.rec.ring = mgb_ring_e'(ring[1:0]);
+      out.rec.record = mgb_record_t'(bits);
+      out.has_command = has_command != 0;
+      out.cmd.channel = channel[ChannelWidth-1:0];
+      out.cmd.generation = generation[GenerationWidth-1:0];
+      out.cmd.has_command = has[0];
+      out.cmd.carrier_rate = carrier;
+      out.cmd.code_rate = code;
+      out.cmd.align = align[0];
+      out.cmd.int_count = count[IntCountWidth-1:0];
+      return out;
+    endfunction
+
+    function bit state_valid(int channel);
+      return mgbl_state_valid(handle, channel) != 0;
+    endfunction
+
+    function string warnings();
+      return mgbl_warnings(handle);
     endfunction
   endclass
 

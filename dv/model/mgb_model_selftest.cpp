@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "mgb_model.h"
+#include "mgb_model_loop.h"
 
 using namespace mgb;
 
@@ -590,6 +591,447 @@ void test_events() {
   check(b.model.take_warnings().empty(), "block 0 after restart in sequence");
 }
 
+
+// ---------------------------------------------------------------- loop engine arithmetic
+
+void test_loop_tables() {
+  std::printf("loop engine tables against the specification\n");
+  const int angles[16] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0};
+  bool same = true;
+  for (int i = 0; i < 16; ++i) same = same && cordic_constant(i) == angles[i];
+  check(same, "CORDIC constants A_i");
+  const int seeds[8] = {32514, 32018, 31536, 31069, 30615, 30175, 29747, 29331};
+  same = true;
+  for (int k = 0; k < 8; ++k) same = same && recip_table(k) == seeds[k];
+  check(same && recip_table(63) == 16448 && recip_table(32) == 21732, "reciprocal seeds S[k]");
+  const int logs[8] = {0, 1466, 2909, 4331, 5732, 7112, 8473, 9814};
+  same = true;
+  for (int k = 0; k < 8; ++k) same = same && log_table(k) == logs[k];
+  check(same && log_table(63) == 64794 && log_table(64) == 65536 && log_table(40) == 45904,
+        "logarithm table T[k]");
+}
+
+// angle error in units of 2^-16 cycle, wrapped
+double angle_error(int angle, double exact_cycles) {
+  double e = angle / 65536.0 - exact_cycles;
+  e -= std::round(e);
+  return std::fabs(e) * 65536.0;
+}
+
+// The constants' rounding adds up to 3.36 units and the last step leaves 0.32, and the
+// truncating shifts add an error that falls with the vector's length.
+double cordic_angle_tolerance(double radius) { return 3.7 + 65536.0 / radius; }
+double cordic_gain_tolerance(double radius) { return 8.0 / radius; }
+
+void test_cordic() {
+  std::printf("CORDIC against atan2, tolerance 3.7 + 2^16 / |v| units of 2^-16 cycle\n");
+  std::mt19937 rng(7);
+  double worst_angle = 0.0;
+  double worst_gain = 0.0;
+  bool angle_ok = true;
+  bool folded_ok = true;
+  bool gain_ok = true;
+  bool never_negative = true;
+  for (int n = 0; n < 200000; ++n) {
+    int64_t x, y;
+    const int scale = int(rng() % 23) + 1;
+    x = int64_t(int32_t(rng()) >> (31 - scale));
+    y = int64_t(int32_t(rng()) >> (31 - scale));
+    if (n < 8) {
+      const int64_t corners[8][2] = {{8388607, 0}, {-8388608, 0}, {0, 8388607}, {0, -8388608},
+                                     {-8388608, -8388608}, {8388607, 8388607}, {-8388608, 1},
+                                     {1, -8388608}};
+      x = corners[n][0];
+      y = corners[n][1];
+    }
+    const double radius = std::hypot(double(x), double(y));
+    const CordicResult full = cordic(x, y, true);
+    const CordicResult half = cordic(x, y, false);
+    never_negative = never_negative && full.magnitude >= 0 && full.magnitude < (int64_t(1) << 25);
+    if (radius < 256.0) continue;
+    const double exact = std::atan2(double(y), double(x)) / (2.0 * M_PI);
+    const double error = angle_error(full.angle, exact);
+    angle_ok = angle_ok && error <= cordic_angle_tolerance(radius);
+    const double gain = std::fabs(full.magnitude / radius / 1.646760258 - 1.0);
+    gain_ok = gain_ok && gain <= cordic_gain_tolerance(radius);
+    if (radius >= 65536.0) {
+      worst_angle = std::max(worst_angle, error);
+      worst_gain = std::max(worst_gain, gain);
+    }
+    const double folded = std::atan(double(y) / double(x)) / (2.0 * M_PI);
+    if (x != 0) folded_ok = folded_ok && angle_error(half.angle, folded) <= cordic_angle_tolerance(radius);
+  }
+  std::printf("  from |v| = 2^16: worst angle error %.2f units, worst gain error %.2e\n",
+              worst_angle, worst_gain);
+  check(angle_ok, "four-quadrant angle within tolerance");
+  check(folded_ok, "folded angle within tolerance");
+  check(gain_ok, "magnitude gain within 8 / |v|");
+  check(never_negative, "magnitude in [0, 2^25)");
+  const CordicResult zero = cordic(0, 0, true);
+  check(zero.magnitude == 0 && (zero.angle & 0xffff) == 18182, "input (0, 0)");
+}
+
+void test_mac() {
+  std::printf("MAC rounding\n");
+  check(mac(3, 1, 0, 1) == 2 && mac(-3, 1, 0, 1) == -1, "half rounds toward plus infinity");
+  check(mac(16777215, 16777215, 0, 0) == 281474943156225LL, "full-width product");
+  check(mac(-16777216, -16777216, 0, 63) == 0 && mac(-16777216, 16777215, 5, 50) == 5,
+        "shift of 50 and more");
+  check(mac(1, 1, INT64_MAX, 0) == INT64_MIN, "sum wraps modulo 2^64");
+  std::mt19937_64 rng(11);
+  bool ok = true;
+  for (int n = 0; n < 100000; ++n) {
+    const int64_t a = int64_t(rng() % (1 << 25)) - (1 << 24);
+    const int64_t b = int64_t(rng() % (1 << 25)) - (1 << 24);
+    const int s = int(rng() % 40);
+    const double exact = std::floor(double(a) * double(b) / std::ldexp(1.0, s) + 0.5);
+    if (std::fabs(double(a) * double(b)) < 9.0e15) ok = ok && double(mac(a, b, 0, s)) == exact;
+  }
+  check(ok, "random products against floor(P / 2^s + 1/2)");
+}
+
+void test_recip() {
+  std::printf("reciprocal seed and Newton step over every mantissa\n");
+  double worst_seed = 0.0;
+  double low = 0.0;
+  double high = 0.0;
+  for (uint32_t f = 0; f < 65536; ++f) {
+    const uint64_t d = (uint64_t(1) << 16) | f;
+    const RecipResult r = recip_seed(d);
+    const double m = double(r.mantissa) / 65536.0;
+    worst_seed = std::max(worst_seed, std::fabs(1.0 - m * double(r.seed) / 32768.0));
+    const int64_t r1 = recip_newton(r.mantissa, r.seed);
+    const double e = double(r1) * double(r.mantissa) * std::ldexp(1.0, -39) - 1.0;
+    low = std::min(low, e);
+    high = std::max(high, e);
+  }
+  std::printf("  seed error %.5f, Newton error %.3e to %.3e\n", worst_seed, low, high);
+  check(worst_seed <= 0.00776, "seed relative error at most 0.00776");
+  check(low >= -6.01e-5 && high <= 1.7e-7, "Newton error within -6.01e-5 .. +1.7e-7");
+  const RecipResult z = recip_seed(0);
+  check(z.zero && z.position == 0 && z.mantissa == 65536 && z.seed == 32514, "zero operand");
+  const RecipResult small = recip_seed(5);
+  check(small.position == 2 && small.mantissa == 5u << 14, "operand below 2^16");
+  const RecipResult big = recip_seed((uint64_t(1) << 48) - 1);
+  check(big.position == 47 && big.mantissa == 131071, "largest operand");
+}
+
+void test_log() {
+  std::printf("logarithm over every mantissa at several positions\n");
+  double worst = 0.0;
+  const int positions[6] = {0, 5, 16, 17, 30, 47};
+  for (int pi = 0; pi < 6; ++pi) {
+    const int p = positions[pi];
+    for (uint32_t f = 0; f < 65536; ++f) {
+      uint64_t v;
+      if (p >= 16) {
+        v = (((uint64_t(1) << 16) | f) << (p - 16));
+      } else {
+        if (f & ((1u << (16 - p)) - 1)) continue;
+        v = ((uint64_t(1) << 16) | f) >> (16 - p);
+      }
+      const LogResult r = log_level(v);
+      const double exact = 2560.0 * std::log10(double(v));
+      worst = std::max(worst, std::fabs(r.level - exact));
+    }
+  }
+  std::printf("  worst error %.3f units of 1/256 dB\n", worst);
+  check(worst <= 0.557, "level within 0.557 units");
+  check(log_level(0).zero && log_level(0).level == 0, "zero operand");
+  check(log_level((uint64_t(1) << 48) - 1).level == 36991, "largest operand 36991");
+}
+
+// ---------------------------------------------------------------- loop engine microprogram
+
+// profile words of the specification's tracking example, with optional FLL and third order
+void example_profile(uint32_t words[8], bool fll, bool third) {
+  const uint32_t base[8] = {0x2EA0160D, 0, 0x00001E75, 0x12AA392F, 0x009A58A0, 0x031E1E00, 0, 0};
+  for (int k = 0; k < 8; ++k) words[k] = base[k];
+  if (fll) words[1] |= 0x160C0000u;
+  if (third) words[1] |= 0x0000160Du;  // K3 with the mantissa and shift of K1
+}
+
+struct LoopBench {
+  Loop loop;
+  int period = 100;
+  int generation = 7;
+
+  void init(uint32_t carrier, uint32_t code, int profile = 0) {
+    LoopItem it;
+    it.kind = kLoopItemInit;
+    it.hw_loop = true;
+    it.profile = profile;
+    it.carrier_rate = carrier;
+    it.code_rate = code;
+    it.beat[0] = (3u << 8) | (uint64_t(generation) << 24);
+    loop.process(it);
+  }
+  // taps 1 to 3 as (I, Q) pairs, early, prompt, late
+  LoopOutput dump(const int64_t taps[6], int flags = 0, int profile = 0, int periods = 1) {
+    LoopItem it;
+    it.kind = kLoopItemRecord;
+    it.hw_loop = true;
+    it.profile = profile;
+    it.int_periods = periods;
+    it.ring = 0;
+    it.beat[0] = 1 | (3u << 8) | (uint64_t(flags) << 16) | (uint64_t(generation) << 24);
+    for (int t = 0; t < 3; ++t) {
+      it.beat[3 + t] = uint64_t(uint32_t(int32_t(taps[2 * t]))) |
+                       (uint64_t(uint32_t(int32_t(taps[2 * t + 1]))) << 32);
+    }
+    period = (period + periods) & 0xffff;
+    it.beat[7] = uint64_t(period);
+    return loop.process(it);
+  }
+  LoopOutput prompt(double amplitude, double phase_cycles, double el = 0.0) {
+    const int64_t i = std::llround(amplitude * std::cos(2 * M_PI * phase_cycles));
+    const int64_t q = std::llround(amplitude * std::sin(2 * M_PI * phase_cycles));
+    const int64_t taps[6] = {std::llround(i * (0.5 + el)), std::llround(q * (0.5 + el)), i, q,
+                             std::llround(i * (0.5 - el)), std::llround(q * (0.5 - el))};
+    return dump(taps);
+  }
+};
+
+double folded_cycles(double c) {
+  while (c > 0.25) c -= 0.5;
+  while (c < -0.25) c += 0.5;
+  return c;
+}
+
+void test_discriminators() {
+  std::printf("discriminators against double-precision formulas\n");
+  uint32_t words[8];
+  example_profile(words, false, false);
+  std::mt19937 rng(21);
+  std::uniform_real_distribution<double> uni(0.0, 1.0);
+  bool costas_ok = true, fll_ok = true, eml_ok = true;
+  double worst_costas = 0, worst_fll = 0, worst_eml = 0;
+  for (int n = 0; n < 2000; ++n) {
+    LoopBench b;
+    b.loop.set_profile(0, words);
+    b.init(0, 107268000);
+    const double amplitude = 20000.0 + 3.0e6 * uni(rng);
+    const double phase = uni(rng);
+    const double step = (uni(rng) - 0.5) * 0.49;  // within the quarter-cycle pull-in range
+    b.prompt(amplitude, phase);
+    const double el = (uni(rng) - 0.5) * 0.9;
+    const double e_mag = amplitude * (0.5 + el), l_mag = amplitude * (0.5 - el);
+    b.prompt(amplitude, phase + step, el);
+    const LoopTrace &t = b.loop.trace();
+    // Costas: tolerance of the CORDIC at this length, in units of 2^-16 cycle
+    const double tol = 3.7 + 65536.0 / amplitude + 1.0;
+    const double ec = std::fabs(t.ep / 65536.0 - folded_cycles(phase + step)) * 65536.0;
+    worst_costas = std::max(worst_costas, ec);
+    costas_ok = costas_ok && ec <= tol;
+    // FLL: the folded phase advance between the two prompts
+    const double ef = std::fabs(t.ef / 65536.0 - folded_cycles(step)) * 65536.0;
+    worst_fll = std::max(worst_fll, ef);
+    fll_ok = fll_ok && ef <= 8.0;
+    // early minus late: 2^14 (|E| - |L|) / (|E| + |L|) within 4 units
+    const double exact = 16384.0 * (e_mag - l_mag) / (e_mag + l_mag);
+    const double ed = std::fabs(t.d - exact);
+    worst_eml = std::max(worst_eml, ed);
+    eml_ok = eml_ok && ed <= 4.0;
+  }
+  std::printf("  worst errors: Costas %.2f, FLL %.2f (2^-16 cycle), early minus late %.2f (2^-14)\n",
+              worst_costas, worst_fll, worst_eml);
+  check(costas_ok, "Costas within 4.7 + 2^16 / |P| units");
+  check(fll_ok, "FLL within 8 units");
+  check(eml_ok, "early minus late within 4 units");
+}
+
+void test_filter_steps() {
+  std::printf("loop filter step responses against the continuous-time gains\n");
+  const double fs = 40.96e6;
+  const double hz = fs / 4294967296.0;  // one carrier rate LSB in Hz
+  // second-order PLL, constant phase error, no FLL (the cross product is zero)
+  uint32_t words[8];
+  example_profile(words, false, false);
+  LoopBench b;
+  b.loop.set_profile(0, words);
+  b.init(0, 107268000);
+  const double e = 0.01;
+  const double wn = 15.0 / 0.53;
+  const double k1 = 1.414 * wn, k2 = 0.001 * wn * wn;
+  bool pll_ok = true;
+  for (int k = 0; k < 40; ++k) {
+    const LoopOutput o = b.prompt(1.0e6, e);
+    const double got = int32_t(o.command.carrier_rate) * hz;
+    const double ep = b.loop.trace().ep / 65536.0;
+    const double expected = ep * (k1 + k * k2);
+    pll_ok = pll_ok && std::fabs(got - expected) <= 0.01 * std::fabs(expected) + 2 * hz;
+  }
+  check(pll_ok, "second-order PLL: F = e (K1 + k K2) within 1 %");
+
+  // third order: the acceleration term grows with k(k-1)/2
+  example_profile(words, false, true);
+  LoopBench b3;
+  b3.loop.set_profile(0, words);
+  b3.init(0, 107268000);
+  const double k3 = 525.0 * std::ldexp(1.0, 8 - 5) * fs / 4294967296.0;  // field of K1 reused
+  bool third_ok = true;
+  for (int k = 0; k < 40; ++k) {
+    const LoopOutput o = b3.prompt(1.0e6, e);
+    const double got = int32_t(o.command.carrier_rate) * hz;
+    const double ep = b3.loop.trace().ep / 65536.0;
+    const double expected = ep * (k1 + k * k2 + 0.5 * k * (k - 1) * k3);
+    third_ok = third_ok && std::fabs(got - expected) <= 0.01 * std::fabs(expected) + 2 * hz;
+  }
+  check(third_ok, "third-order PLL adds the acceleration integral within 1 %");
+
+  // FLL: a constant frequency moves VEL by KF times the phase advance per update
+  example_profile(words, true, false);
+  LoopBench bf;
+  bf.loop.set_profile(0, words);
+  bf.init(0, 107268000);
+  bf.prompt(1.0e6, 0.0);
+  const LoopOutput o1 = bf.prompt(1.0e6, 0.1);
+  const double first = int32_t(o1.command.carrier_rate) * hz;
+  const LoopOutput o2 = bf.prompt(1.0e6, 0.2);
+  const double second = int32_t(o2.command.carrier_rate) * hz;
+  // the first continuous update moves VEL by KF eF = 40 Hz/cycle * 0.1 cycle, which the
+  // next command shows together with its own proportional term
+  check(std::fabs(first - 0.1 * k1) <= 0.05, "proportional term of the first update");
+  check(std::fabs(second - (0.1 * 40.0 + 0.1 * k2 + 0.2 * k1)) <= 0.05, "FLL moves VEL by KF eF");
+
+  // DLL: a constant early-minus-late error moves the code rate by C1 D
+  example_profile(words, false, false);
+  LoopBench bd;
+  bd.loop.set_profile(0, words);
+  const uint32_t r0 = 107268000;
+  bd.init(0, r0);
+  const LoopOutput od = bd.prompt(1.0e6, 0.0, 0.1);
+  const double dn = bd.loop.trace().d / 16384.0;
+  const double chips = (double(od.command.code_rate) - r0) * fs / 4294967296.0;
+  check(std::fabs(dn - 0.2 / 1.0) < 0.002, "D = (|E| - |L|) / (|E| + |L|)");
+  check(std::fabs(chips - 3.0 * dn) <= 0.01 * 3.0 * dn + fs / 4294967296.0,
+        "first-order DLL: code rate moves by C1 D within 1 %");
+
+  // carrier aiding: a carrier change moves the code rate by the chip-to-carrier ratio
+  LoopBench ba;
+  ba.loop.set_profile(0, words);
+  ba.init(uint32_t(int32_t(std::llround(1000.0 / hz))), r0);
+  const LoopOutput oa = ba.prompt(1.0e6, 0.05);
+  const double df = int32_t(oa.command.carrier_rate) * hz - 1000.0;
+  const double aid = (double(oa.command.code_rate) - r0) * fs / 4294967296.0;
+  check(std::fabs(aid - df / 1540.0) <= 1.0e-3 * std::fabs(df / 1540.0) + fs / 4294967296.0,
+        "carrier aiding at 1/1540");
+}
+
+void test_bit_sync() {
+  std::printf("bit synchronization on a synthetic bit stream\n");
+  uint32_t words[8];
+  example_profile(words, false, false);
+  for (int edge = 0; edge < 20; edge += 7) {
+    LoopBench b;
+    b.loop.set_profile(0, words);
+    b.init(0, 107268000);
+    std::mt19937 rng(100 + edge);
+    std::vector<int> sent;
+    int position = 0;  // bit position of the current integration's end
+    int sign = 1;
+    bool aligned = false;
+    int align_count = 0;
+    bool declared = false;
+    int declared_at = -1;
+    int bits_done = 0;
+    int bit_errors = 0;
+    for (int k = 0; k < 2000; ++k) {
+      // integration k ends at position (k + 1) mod 20 relative to the stream's start
+      const int end = (k + 1) % 20;
+      const int start = k % 20;
+      if (start == edge) {
+        sign = (rng() & 1) ? 1 : -1;
+        if (declared) sent.push_back(sign < 0 ? 1 : 0);
+      }
+      (void)end;
+      const LoopOutput o = b.prompt(1.0e6, sign > 0 ? 0.0 : 0.5);
+      if (o.command.align) {
+        aligned = true;
+        align_count = o.command.int_count;
+      }
+      if (b.loop.trace().sync_declared) {
+        declared = true;
+        declared_at = k;
+      }
+      // a completed bit ends with this integration, whose sign is the bit's
+      if (b.loop.trace().bit_done) {
+        ++bits_done;
+        if (b.loop.state(3).data_bit != (sign < 0) || !b.loop.state(3).data_valid) ++bit_errors;
+      }
+      position = b.loop.state(3).position;
+    }
+    const LoopState &s = b.loop.state(3);
+    // dump k has bit position k, and a bit starting with integration e changes sign at the
+    // boundary of dump e - 1
+    const int expected_edge = (edge + 19) % 20;
+    check(declared && s.sync, "sync declared");
+    check(s.edge == expected_edge, "bit edge found at the transition position");
+    check(aligned && align_count == 1, "realignment command with int_count 1 for N = 1");
+    check(bits_done > 50 && bit_errors == 0, "every data bit after sync decoded");
+    (void)declared_at;
+    (void)position;
+  }
+}
+
+// the loop engine inside the full model: loop-init at a commit, commands at the next visit,
+// loop fields in the records, a mode change and a stale command
+void test_model_loop() {
+  std::printf("hardware loops inside the full model\n");
+  Bench b;
+  b.model.set_option(kOptLoopEngine, 1);
+  uint32_t words[8];
+  example_profile(words, false, false);
+  b.model.set_profile(2, words);
+  Signal mem;
+  mem.mem_code = true;
+  mem.length = 256;
+  b.model.set_signal(1, mem);
+  b.code_i = 2;
+  b.code_q = -3;
+  Commit c = memory_commit(4, 1, 0x80000000u);  // one period and one dump per block
+  c.cfg.loop_mode = 1;
+  c.cfg.loop_profile = 2;
+  c.track.carrier_rate = 5000;
+  check(b.model.commit(c) == kCommitOk, "hardware-loop commit accepted");
+  check(b.model.command(4, 1, 1, 3, false, -1) == kCommandNotEnabled, "channel not enabled yet");
+  b.run();
+  b.run();  // block 1: commit, loop-init from the committed rates
+  check(b.model.loop().state(4).valid && b.model.loop().state(4).fref == 5000, "loop-init at the commit");
+  check(b.model.command(4, 1, 1, 3, false, -1) == kCommandHardwareLoop, "host command refused");
+  b.run();  // block 2: first dump, a PLL-only update
+  Record r;
+  while (b.model.pop(kRingEvent, r)) {
+  }
+  check(b.model.pop(kRingDump, r) && (r.beat[7] >> 16) != 0 && ((r.beat[7] >> 48) & 0xffff) == 0,
+        "dump carries Costas and DLL results, no FLL result on the first update");
+  const uint32_t f1 = b.model.view(4).carrier_rate;
+  check(f1 == 5000, "rates hold until the next visit");
+  b.run();  // block 3: the command applies, then the second dump
+  check(b.model.view(4).carrier_rate != 5000, "loop command applied at the next visit");
+  check(b.model.pop(kRingDump, r) && b.model.loop().trace().continuous && b.model.loop().trace().full,
+        "second dump is a continuous full update");
+
+  // back to software loops at block 5
+  const int generation = b.model.view(4).generation;
+  b.model.loop_mode_at(4, false, 5);
+  b.run();  // block 4
+  b.run();  // block 5
+  bool mode_event = false;
+  while (b.model.pop(kRingEvent, r)) {
+    if (r.beat[2] == kEvLoopMode && r.beat[1] == 5 && r.beat[3] == 0 && generation_of(r) == ((generation + 1) & 255))
+      mode_event = true;
+  }
+  check(mode_event, "loop-mode event with the new generation");
+  while (b.model.pop(kRingDump, r)) {
+    if (r.beat[1] / 512 == 5) check((r.beat[7] >> 16) == 0, "software-loop dump has zero loop results");
+  }
+  const uint32_t held = b.model.view(4).carrier_rate;
+  b.run();
+  check(b.model.view(4).carrier_rate == held, "no loop command in software loops");
+  check(b.model.command(4, 7, 7, 7, false, -1) == kCommandOk, "host command accepted again");
+  check(b.model.take_warnings().empty(), "no model warnings");
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -601,6 +1043,15 @@ int main(int argc, char **argv) {
   test_constant_dump();
   test_saturation();
   test_events();
+  test_loop_tables();
+  test_cordic();
+  test_mac();
+  test_recip();
+  test_log();
+  test_discriminators();
+  test_filter_steps();
+  test_bit_sync();
+  test_model_loop();
   std::printf("brute-force comparison, %d seeds\n", seeds);
   for (int s = 1; s <= seeds; ++s) test_brute_force(unsigned(s));
   std::printf("%d passed, %d failed\n", checks - failures, failures);

@@ -48,7 +48,7 @@ candidates() {
 }
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\told\tnew\ttest\tclass\twaiver\n' > "$table"
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+next_id=$(( $(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1 ))
 
 all=$(mktemp)
 for f in "$@"; do candidates "$f"; done > "$all"
@@ -80,6 +80,6 @@ emit() {
   done
 }
 emit control "$ctrl" "$n_ctrl"
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+next_id=$(( $(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1 ))
 emit data "$data" "$n_data"
 rm -f "$all" "$ctrl" "$data" "$seed_file"

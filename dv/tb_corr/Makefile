@@ -12,6 +12,7 @@ RTL := $(ROOT)/rtl/mgb_pkg.sv \
        $(wildcard $(ROOT)/rtl/correlator/*.sv)
 BENCH := $(ROOT)/dv/model/mgb_model_pkg.sv $(ROOT)/dv/tb_corr/tb_corr.sv
 CXX_SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_dpi.cpp \
+               $(ROOT)/dv/model/mgb_model_loop.cpp $(ROOT)/dv/model/mgb_model_loop_dpi.cpp \
                $(ROOT)/dv/tb_corr/tb_corr_dpi.cpp
 
 VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb_corr \
@@ -24,7 +25,7 @@ VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb_corr \
 
 all: test
 
-$(BUILD)/Vtb_corr: $(RTL) $(BENCH) $(wildcard $(ROOT)/dv/tb_corr/*.svh) $(CXX_SOURCES) $(ROOT)/dv/model/mgb_model.h
+$(BUILD)/Vtb_corr: $(RTL) $(BENCH) $(wildcard $(ROOT)/dv/tb_corr/*.svh) $(CXX_SOURCES) $(ROOT)/dv/model/mgb_model.h $(ROOT)/dv/model/mgb_model_loop.h
 	mkdir -p $(BUILD)
 	verilator $(VERILATOR_FLAGS) --Mdir $(BUILD) -o Vtb_corr \
 	  $(ROOT)/rtl/lint_waivers.vlt $(RTL) $(BENCH) $(CXX_SOURCES)

@@ -78,9 +78,25 @@ module tb_corr;
   logic chan_error_irq;
   logic block_lost;
 
-  // Records
+  // Loop-mode requests
+  logic mode_req_valid = 1'b0;
+  logic mode_req_ready;
+  mgb_mode_req_t mode_req = '0;
+  logic mode_rsp_valid;
+  mgb_mode_rsp_t mode_rsp;
+
+  // Items toward the loop engine, taken by the harness at the loop engine's rates
+  logic item_valid;
+  logic item_ready = 1'b0;
+  mgb_loop_item_t item;
+  logic loop_cmd_valid = 1'b0;
+  mgb_loop_cmd_t loop_cmd = '0;
+
+  // Records are the record items taken
   logic rec_valid;
   mgb_rec_item_t rec;
+  assign rec_valid = item_valid && item_ready && item.kind == LoopItemRecord;
+  assign rec = item.rec;
 
   mgb_correlator #(
       .Cfg(Cfg)
@@ -116,6 +132,11 @@ module tb_corr;
       .cmd_req_i         (cmd_req),
       .cmd_rsp_valid_o   (cmd_rsp_valid),
       .cmd_rsp_o         (cmd_rsp),
+      .mode_req_valid_i  (mode_req_valid),
+      .mode_req_ready_o  (mode_req_ready),
+      .mode_req_i        (mode_req),
+      .mode_rsp_valid_o  (mode_rsp_valid),
+      .mode_rsp_o        (mode_rsp),
       .stop_i            (stop),
       .stopped_o         (stopped),
       .busy_o            (busy),
@@ -127,10 +148,11 @@ module tb_corr;
       .block_index_o     (block_index),
       .chan_error_irq_o  (chan_error_irq),
       .block_lost_o      (block_lost),
-      .rec_valid_o       (rec_valid),
-      .rec_o             (rec),
-      .loop_cmd_valid_i  (1'b0),
-      .loop_cmd_i        ('0)
+      .item_valid_o      (item_valid),
+      .item_ready_i      (item_ready),
+      .item_o            (item),
+      .loop_cmd_valid_i  (loop_cmd_valid),
+      .loop_cmd_i        (loop_cmd)
   );
 
   mgb_codegen #(

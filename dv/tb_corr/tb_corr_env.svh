@@ -21,6 +21,8 @@
       if (rng_state == 0) rng_state = 1;
       ring_rng_state = value ^ 32'h7f4a_7c15;
       if (ring_rng_state == 0) ring_rng_state = 1;
+      loop_rng_state = value ^ 32'h5bd1_e995;
+      if (loop_rng_state == 0) loop_rng_state = 1;
       void'(rnd());
     endfunction
 
@@ -29,6 +31,210 @@
       if (test_errors <= 12 || verbose) $display("  ERROR @%0d: %s", cycle, text);
       else if (test_errors == 13)
         $display("  (further errors of this test not printed, +verbose prints all)");
+    endfunction
+
+    function int unsigned loop_rnd();
+      loop_rng_state ^= loop_rng_state << 13;
+      loop_rng_state ^= loop_rng_state >> 17;
+      loop_rng_state ^= loop_rng_state << 5;
+      return loop_rng_state;
+    endfunction
+
+    // ---------------------------------------------------------------- loop items
+
+    // Loop-init items must match the accepted commit of their channel, come once per applied
+    // commit and ahead of its commit-applied event, and every record item carries the loop
+    // fields of the configuration its channel runs on.
+    function void check_item(mgb_loop_item_t it);
+      mgb_record_t r;
+      mgb_chan_cfg_t cfg;
+      mgb_event_e code;
+      int c;
+      r = it.rec.record;
+      c = int'(r.header.channel);
+      if (it.kind == LoopItemInit) begin
+        loop_inits_seen++;
+        if (verbose)
+          $display("  @%0d loop-init ch %0d gen %0d hw %b profile %0d periods %0d rates %08x %08x",
+                   cycle, c, r.header.generation, it.hw_loop, it.profile, it.int_periods,
+                   it.carrier_rate, it.code_rate);
+        if (init_open[c]) fail($sformatf("second loop-init of channel %0d in one visit", c));
+        init_open[c] = 1'b1;
+        init_generation[c] = r.header.generation;
+        if (r.beat1 != 0 || r.beat2 != 0 || r.beat3 != 0 || r.beat7 != 0 || r.header.flags != 0)
+          fail($sformatf("loop-init of channel %0d carries record fields: %s", c, describe(r)));
+        if (!commit_waiting[c] && mode_waiting[c] && mode_waiting_hw[c]) begin
+          // a change to hardware loops; its rates are checked by the test
+          if (!it.hw_loop || !running_cfg_known[c] ||
+              it.profile !== running_cfg[c].loop_profile ||
+              it.int_periods !== running_cfg[c].int_periods)
+            fail($sformatf("loop-init of channel %0d on a mode change: hw %b profile %0d periods %0d",
+                           c, it.hw_loop, it.profile, it.int_periods));
+          return;
+        end
+        if (!commit_waiting[c]) begin
+          fail($sformatf("loop-init of channel %0d without an accepted commit or mode change", c));
+          return;
+        end
+        cfg = commit_waiting_req[c].cfg;
+        if (mode_waiting[c]) cfg.loop_mode = mode_waiting_hw[c];
+        if (it.hw_loop !== cfg.loop_mode || it.profile !== cfg.loop_profile ||
+            it.int_periods !== cfg.int_periods ||
+            it.carrier_rate !== commit_waiting_req[c].track.carrier_rate ||
+            it.code_rate !== commit_waiting_req[c].track.code_rate) begin
+          fail($sformatf(
+               "loop-init of channel %0d: hw %b profile %0d periods %0d rates %08x %08x, commit has %b %0d %0d %08x %08x",
+               c, it.hw_loop, it.profile, it.int_periods, it.carrier_rate, it.code_rate,
+               cfg.loop_mode, cfg.loop_profile, cfg.int_periods,
+               commit_waiting_req[c].track.carrier_rate, commit_waiting_req[c].track.code_rate));
+        end
+        return;
+      end
+
+      if (it.rec.ring == RingDump || it.rec.ring == RingMeas) begin
+        // the items of a commit's visit after its truncated dump run on the committed configuration
+        if (init_open[c] && !(it.rec.ring == RingDump && r.header.flags[DumpFlagTruncated]))
+          cfg = commit_waiting_req[c].cfg;
+        else if (running_cfg_known[c]) cfg = running_cfg[c];
+        else return;
+        // the mode of the visit that applies a pending change is settled by its event
+        if (mode_waiting[c]) cfg.loop_mode = it.hw_loop;
+        if (it.hw_loop !== cfg.loop_mode || it.profile !== cfg.loop_profile ||
+            it.int_periods !== cfg.int_periods) begin
+          fail($sformatf("%s item of channel %0d: hw %b profile %0d periods %0d, configured %b %0d %0d",
+                         it.rec.ring.name(), c, it.hw_loop, it.profile, it.int_periods,
+                         cfg.loop_mode, cfg.loop_profile, cfg.int_periods));
+        end
+        if (it.rec.ring == RingMeas && {it.code_rate, it.carrier_rate} !== r.beat3) begin
+          fail($sformatf("measurement item of channel %0d: rates %08x %08x, record %016x", c,
+                         it.carrier_rate, it.code_rate, r.beat3));
+        end
+        return;
+      end
+
+      code = mgb_event_e'(r.beat2[7:0]);
+      case (code)
+        EvCommitApplied: begin
+          last_commit_block[c] = r.beat1;
+          if (!init_open[c]) begin
+            fail($sformatf("commit of channel %0d applied without a loop-init item", c));
+          end else if (init_generation[c] != r.header.generation && !mode_waiting[c]) begin
+            fail($sformatf("loop-init of channel %0d has generation %0d, commit applied with %0d",
+                           c, init_generation[c], r.header.generation));
+          end
+          init_open[c] = 1'b0;
+          if (commit_waiting[c]) begin
+            running_cfg[c] = commit_waiting_req[c].cfg;
+            running_cfg_known[c] = 1'b1;
+          end
+          commit_waiting[c] = 1'b0;
+        end
+        EvCommitLate, EvCommitCancelled: commit_waiting[c] = 1'b0;
+        EvLoopMode: begin
+          if (!mode_waiting[c]) fail($sformatf("loop-mode event of channel %0d with no change pending", c));
+          mode_waiting[c] = 1'b0;
+          if (!r.header.flags[EventFlagFrontEnd]) begin
+            if (running_cfg_known[c]) running_cfg[c].loop_mode = r.beat3[0];
+            if (r.beat3[0] && init_open[c]) begin
+              if (init_generation[c] != r.header.generation)
+                fail($sformatf("loop-init of channel %0d has generation %0d, mode changed with %0d",
+                               c, init_generation[c], r.header.generation));
+              init_open[c] = 1'b0;
+            end else if (r.beat3[0] && last_commit_block[c] != r.beat1) begin
+              fail($sformatf("change of channel %0d to hardware loops without a loop-init item", c));
+            end
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Stand-in for the loop engine in the tests without the model: every dump item with hw_loop
+    // set gets one command within loop_delay_max cycles, with new rates after a valid dump and
+    // none after an invalid or truncated one.
+    function void loop_stand_in(mgb_loop_item_t it);
+      mgb_record_t r;
+      scheduled_cmd_t entry;
+      int c;
+      int unsigned delay;
+      taken_item_t held;
+      held.item  = it;
+      held.cycle = cycle;
+      free_items.push_back(held);
+      r = it.rec.record;
+      c = int'(r.header.channel);
+      if (it.kind == LoopItemRecord && it.rec.ring == RingMeas) begin
+        check_free_rates(c, r.beat1 >> BlockOffsetWidth, r.beat3);
+        check_free_meas(c, r);
+      end
+      if (it.kind == LoopItemRecord && it.rec.ring == RingDump &&
+          !r.header.flags[DumpFlagTruncated])
+        check_free_rates(c, r.beat1 >> BlockOffsetWidth, {it.code_rate, it.carrier_rate});
+      if (it.kind != LoopItemRecord || it.rec.ring != RingDump || !it.hw_loop) return;
+      hw_dumps_seen[c]++;
+      delay = loop_delay_fixed ? loop_delay_max : 1 + loop_rnd() % loop_delay_max;
+      entry.due = cycle + delay;
+      entry.cmd = '0;
+      entry.cmd.channel = ChannelWidth'(c);
+      entry.cmd.generation = r.header.generation;
+      entry.cmd.has_command = !r.header.flags[DumpFlagInvalid] && !r.header.flags[DumpFlagTruncated];
+      if (entry.cmd.has_command) begin
+        loop_cmds_sent[c]++;
+        entry.cmd.carrier_rate = it.carrier_rate + loop_carrier_step;
+        entry.cmd.code_rate = it.code_rate + loop_code_step;
+        entry.cmd.align = loop_align[c];
+        entry.cmd.int_count = loop_align_count[c];
+        rate_check_block[c] = r.beat1 >> BlockOffsetWidth;
+        rate_check_open[c] = (rate_check_block[c] + 1 != commit_block[c]);
+        rate_check_rates[c] = {entry.cmd.code_rate, entry.cmd.carrier_rate};
+        if (loop_align[c]) begin
+          align_check_open[c] = 1'b1;
+          align_check_block[c] = rate_check_block[c];
+          align_check_count[c] = loop_align_count[c];
+          loop_align[c] = 1'b0;
+        end
+      end
+      scheduled_cmds.push_back(entry);
+    endfunction
+
+    // A command applies from the first block after its dump, and a realignment sets int_count
+    // from that block's first sample, which the measurements at offset 0 show.
+    function void check_free_rates(int c, longint unsigned block, logic [63:0] rates);
+      if (rate_check_open[c] && block > rate_check_block[c]) begin
+        rate_check_open[c] = 1'b0;
+        rate_checks_done++;
+        if (block != rate_check_block[c] + 1)
+          fail($sformatf("channel %0d seen first in block %0d after its dump in block %0d", c,
+                         block, rate_check_block[c]));
+        if (rates != rate_check_rates[c])
+          fail($sformatf("channel %0d block %0d runs at rates %016x, its command set %016x", c,
+                         block, rates, rate_check_rates[c]));
+      end
+    endfunction
+
+    function void check_free_meas(int c, mgb_record_t r);
+      longint unsigned block;
+      block = r.beat1 >> BlockOffsetWidth;
+      if (align_check_open[c] && block > align_check_block[c]) begin
+        align_check_open[c] = 1'b0;
+        if (r.beat1[BlockOffsetWidth-1:0] != 0) begin
+          fail("realignment check needs measurements on sample 0");
+        end else if (r.beat5[23:16] != align_check_count[c] &&
+                     r.beat5[23:16] != ((align_check_count[c] == 1) ? 8'd3 :
+                                        align_check_count[c] - 1'b1)) begin
+          // an epoch on sample 0 itself may have counted once already
+          fail($sformatf("channel %0d block %0d measures int_count %0d after a realignment to %0d",
+                         c, block, r.beat5[23:16], align_check_count[c]));
+        end else begin
+          align_checks_done++;
+        end
+      end
+    endfunction
+
+    function void check_items_end();
+      for (int c = 0; c < Channels; c++) begin
+        if (init_open[c]) fail($sformatf("loop-init of channel %0d never followed by its commit", c));
+      end
     endfunction
 
     function int unsigned ring_rnd();
@@ -208,6 +414,11 @@
     // records wait for the model's replay while it is deferred
     function void take_record(mgb_rec_item_t item);
       deferred_record_t held;
+      if (model_off) begin
+        records_seen++;
+        if (verbose) $display("  @%0d rec %s: %s", cycle, item.ring.name(), describe(item.record));
+        return;
+      end
       if (defer_model) begin
         held.item  = item;
         held.cycle = cycle;
@@ -233,6 +444,11 @@
         visit_block[c] = -1;
         known_disabled[c] = 1'b1;
         commits_outstanding[c] = 0;
+        commit_waiting[c] = 1'b0;
+        init_open[c] = 1'b0;
+        running_cfg_known[c] = 1'b0;
+        mode_waiting[c] = 1'b0;
+        last_commit_block[c] = '1;
       end
     endfunction
 
@@ -245,6 +461,7 @@
       if (entry.add) begin
         known_disabled[entry.channel] = 1'b0;
         last_commit_fire[entry.channel] = cycle;
+        last_commit_req[entry.channel] = req;
       end
       commit_fired.push_back(entry);
     endfunction
@@ -257,6 +474,10 @@
       end
       entry = commit_fired.pop_front();
       if (!entry.add) return;
+      if (rsp.status == RspOk) begin
+        commit_waiting[entry.channel] = 1'b1;
+        commit_waiting_req[entry.channel] = last_commit_req[entry.channel];
+      end
       if (rsp.status == RspOk) commits_outstanding[entry.channel]++;
       else if (commits_outstanding[entry.channel] == 0)
         known_disabled[entry.channel] = entry.was_disabled;
@@ -742,6 +963,8 @@
       req.track.carrier_phase = carrier_phase;
       req.track.int_count = IntCountWidth'(int_count);
       req.track.period_index = PeriodIndexWidth'(period_index);
+      // the profile only travels to the loop engine, so it varies without drawing a number
+      req.cfg.loop_profile = ProfileWidth'(channel + int'(target));
       model.fill_lfsr(req);
       return req;
     endfunction
@@ -885,6 +1108,22 @@
       block_valid = 1'b0;
       commit_req_valid = 1'b0;
       cmd_req_valid = 1'b0;
+      mode_req_valid = 1'b0;
+      model_off = 1'b0;
+      free_items.delete();
+      scheduled_cmds.delete();
+      loop_delay_max = 48;
+      loop_delay_fixed = 1'b0;
+      rate_checks_done = 0;
+      align_checks_done = 0;
+      foreach (hw_dumps_seen[c]) begin
+        hw_dumps_seen[c] = 0;
+        loop_cmds_sent[c] = 0;
+        loop_align[c] = 1'b0;
+        rate_check_open[c] = 1'b0;
+        align_check_open[c] = 1'b0;
+        commit_block[c] = 0;
+      end
       cm_host_req_valid = 1'b0;
       stop = 1'b0;
       chan_error_clear = '0;
@@ -930,6 +1169,8 @@
       mgb_ring_e ring;
       string warnings;
       settle();
+      check_items_end();
+      if (model_off) return;
       check_status();
       check_accounting_end();
       for (int r = 0; r < 3; r++) begin

@@ -9,6 +9,7 @@
 
   int unsigned rng_state = 32'h1234_5678;
   int unsigned ring_rng_state = 32'h8765_4321;
+  int unsigned loop_rng_state = 32'h2468_ace1;
 
   // ---------------------------------------------------------------- errors
 
@@ -27,6 +28,66 @@
   int unsigned ring_busy_permille = 12;
   bit ring_writing = 1'b0;
   longint unsigned release_cycles[$];
+
+  // ---------------------------------------------------------------- loop engine stand-in
+
+  // The harness takes items no slower than the loop engine's stated worst schedule and often
+  // exactly at it.
+  longint unsigned last_item_accept = 0;
+  int unsigned item_gap = 4;
+  int items_taken = 0;
+  int loop_inits_seen = 0;
+  int max_buffer_level = 0;
+  int mode_fire = 0;
+  int mode_rsp_count = 0;
+  mgb_mode_rsp_t last_mode_rsp;
+
+  // Hardware-loop tests run without the reference model, which has no loop modes. Their records
+  // are collected here, and the stand-in answers every hardware-loop dump with a command.
+  bit model_off = 1'b0;
+  typedef struct {
+    mgb_loop_item_t item;
+    longint unsigned cycle;
+  } taken_item_t;
+  taken_item_t free_items[$];
+  typedef struct {
+    longint unsigned due;
+    mgb_loop_cmd_t cmd;
+  } scheduled_cmd_t;
+  scheduled_cmd_t scheduled_cmds[$];
+  int unsigned loop_delay_max = 48;
+  bit loop_delay_fixed = 1'b0;
+  int hw_dumps_seen[Channels];
+  int loop_cmds_sent[Channels];
+  longint unsigned loop_cmd_cycle[Channels];
+  logic [31:0] loop_carrier_step = 32'd1000;
+  logic [31:0] loop_code_step = 32'd16;
+  bit loop_align[Channels];
+  logic [IntCountWidth-1:0] loop_align_count[Channels];
+  // rates a command has set, to be seen in the channel's first measurement of a later block
+  // block of a commit the test has placed, whose visit discards the command instead
+  longint unsigned commit_block[Channels];
+  bit rate_check_open[Channels];
+  longint unsigned rate_check_block[Channels];
+  logic [63:0] rate_check_rates[Channels];
+  int rate_checks_done = 0;
+  int align_checks_done = 0;
+  bit align_check_open[Channels];
+  longint unsigned align_check_block[Channels];
+  logic [IntCountWidth-1:0] align_check_count[Channels];
+
+  // accepted commits awaiting their visit, and the configuration each channel runs on
+  bit commit_waiting[Channels];
+  mgb_commit_req_t commit_waiting_req[Channels];
+  mgb_commit_req_t last_commit_req[Channels];
+  bit init_open[Channels];
+  bit mode_waiting[Channels];
+  bit mode_waiting_hw[Channels];
+  mgb_mode_req_t last_mode_req;
+  logic [63:0] last_commit_block[Channels];
+  logic [GenerationWidth-1:0] init_generation[Channels];
+  mgb_chan_cfg_t running_cfg[Channels];
+  bit running_cfg_known[Channels];
 
   // ---------------------------------------------------------------- handshake counters
 
@@ -187,7 +248,7 @@
   localparam logic [31:0] HalfChip = 32'h8000_0000;
 
   // test list
-  localparam int NumDirected = 22;
+  localparam int NumDirected = 24;
   localparam int RandomTest = 99;
   string test_names[NumDirected] = '{
       "one_channel",
@@ -211,7 +272,9 @@
       "stop",
       "commit_late",
       "core_reset",
-      "restart_command_race"
+      "restart_command_race",
+      "hw_loops",
+      "hw_loops_64"
   };
   string only_test = "";
   int unsigned random_seeds = 3;

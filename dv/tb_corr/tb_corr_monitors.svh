@@ -51,8 +51,54 @@
     end
   end
 
+  // loop engine stand-in: after an item it takes nothing for up to 4 cycles, after a
+  // hardware-loop dump for up to 48, and it often uses the whole gap
+  always @(negedge clk) begin
+    item_ready <= rst_n && (cycle - last_item_accept >= item_gap);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && item_valid && item_ready) begin
+      items_taken++;
+      last_item_accept = cycle;
+      if (item.kind == LoopItemRecord && item.rec.ring == RingDump && item.hw_loop)
+        item_gap = (env.loop_rnd() % 2 == 0) ? 48 : 1 + env.loop_rnd() % 48;
+      else item_gap = (env.loop_rnd() % 2 == 0) ? 4 : 1 + env.loop_rnd() % 4;
+      env.check_item(item);
+      if (model_off) env.loop_stand_in(item);
+    end
+  end
+
+  // commands of the stand-in, at most one a cycle, in the order they fall due
+  always @(posedge clk) begin
+    loop_cmd_valid <= 1'b0;
+    if (rst_n && scheduled_cmds.size() != 0 && scheduled_cmds[0].due <= cycle) begin
+      loop_cmd_valid <= 1'b1;
+      loop_cmd <= scheduled_cmds[0].cmd;
+      loop_cmd_cycle[scheduled_cmds[0].cmd.channel] = cycle;
+      void'(scheduled_cmds.pop_front());
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && rec_valid) env.take_record(rec);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mode_req_valid && mode_req_ready) begin
+        mode_fire++;
+        last_mode_req = mode_req;
+      end
+      if (mode_rsp_valid) begin
+        mode_rsp_count++;
+        last_mode_rsp = mode_rsp;
+        if (mode_rsp.status == RspOk) begin
+          mode_waiting[last_mode_req.channel] = 1'b1;
+          mode_waiting_hw[last_mode_req.channel] = last_mode_req.hw_loop;
+        end
+      end
+    end
   end
 
   // command accounting, from the handshakes, responses and records alone
@@ -81,4 +127,10 @@
           code_shadow[cm_host_req.addr][8*b+:8] <= cm_host_req.wdata[8*b+:8];
       end
     end
+  end
+
+  // deepest use of the correlator's item buffer, for the report
+  always @(posedge clk) begin
+    if (rst_n && int'(u_correlator.buffer_level) > max_buffer_level)
+      max_buffer_level = int'(u_correlator.buffer_level);
   end

@@ -1353,6 +1353,292 @@
       end
     endtask
 
+    // ---------------------------------------------------------------- hardware loops
+
+    // a commit straight to the ports, for the tests without the model
+    task raw_commit(mgb_commit_req_t req, output bit accepted);
+      int fired;
+      int responses;
+      fired = commit_fire;
+      responses = commit_rsp_count;
+      @(negedge clk);
+      commit_req_valid = 1'b1;
+      commit_req = req;
+      wait (commit_fire != fired);
+      @(negedge clk);
+      commit_req_valid = 1'b0;
+      wait (commit_rsp_count != responses);
+      accepted = last_commit_rsp.status == RspOk;
+    endtask
+
+    task mode_change(int channel, bit hw, output bit accepted);
+      int fired;
+      int responses;
+      fired = mode_fire;
+      responses = mode_rsp_count;
+      @(negedge clk);
+      mode_req_valid = 1'b1;
+      mode_req.channel = ChannelWidth'(channel);
+      mode_req.hw_loop = hw;
+      wait (mode_fire != fired);
+      @(negedge clk);
+      mode_req_valid = 1'b0;
+      wait (mode_rsp_count != responses);
+      accepted = last_mode_rsp.status == RspOk;
+    endtask
+
+    // index of the first taken item at or after 'from' that is an event of the code and channel
+    function int find_event(mgb_event_e code, int channel, int from = 0);
+      mgb_record_t r;
+      for (int k = from; k < free_items.size(); k++) begin
+        r = free_items[k].item.rec.record;
+        if (free_items[k].item.kind == LoopItemRecord && free_items[k].item.rec.ring == RingEvent &&
+            r.beat2[7:0] == code && int'(r.header.channel) == channel)
+          return k;
+      end
+      return -1;
+    endfunction
+
+    function int find_init(int channel, int from = 0);
+      for (int k = from; k < free_items.size(); k++) begin
+        if (free_items[k].item.kind == LoopItemInit &&
+            int'(free_items[k].item.rec.record.header.channel) == channel)
+          return k;
+      end
+      return -1;
+    endfunction
+
+    // last measurement of a channel among the taken items
+    function int last_meas(int channel);
+      for (int k = free_items.size() - 1; k >= 0; k--) begin
+        if (free_items[k].item.kind == LoopItemRecord && free_items[k].item.rec.ring == RingMeas &&
+            int'(free_items[k].item.rec.record.header.channel) == channel)
+          return k;
+      end
+      return -1;
+    endfunction
+
+    // Hardware loops on one channel with blocks back to back, so every command must hold the
+    // channel's next visit; then realignment, mode changes both ways, a handover with a dump in
+    // flight, a stale command and a front-end restart with a mode change pending.
+    task test_hw_loops();
+      mgb_chan_cfg_t cfg;
+      mgb_commit_req_t req;
+      bit ok;
+      int k;
+      int mark;
+      int init_index;
+      mgb_loop_item_t it;
+      mgb_record_t r;
+      logic [31:0] rate;
+      logic [GenerationWidth-1:0] generation;
+
+      model_off = 1'b1;
+      loop_delay_fixed = 1'b1;
+      set_signal(0, memory_signal(64));
+      model.epoch_schedule(1'b1, 512, 512);
+      rate = safe_rate(64, 1);
+
+      // refused: not enabled
+      mode_change(6, 1'b1, ok);
+      if (ok) fail("mode change of a disabled channel accepted");
+
+      cfg = make_cfg(0, 1, standard_taps(), 0, 0, 3);
+      cfg.loop_mode = 1'b1;
+      req = make_commit(6, 2, cfg, 5, 32'h4000_0000, rate, 32'h0100_0000, 0, 1, 0);
+      raw_commit(req, ok);
+      if (!ok) fail("hardware-loop commit refused");
+      run_blocks(24);
+      settle();
+      if (!chan_status[6].hw_loop) fail("CHAN_STATUS hw_loop clear on a hardware-loop channel");
+      if (hw_dumps_seen[6] < 15 || rate_checks_done < 14)
+        fail($sformatf("only %0d hardware-loop dumps and %0d rate checks", hw_dumps_seen[6],
+                       rate_checks_done));
+
+      // realignment of a three-period integration
+      cfg.int_periods = 3;
+      req = make_commit(6, next_block + 1, cfg, 9, 32'h1000_0000, rate * 3 / 2, 32'h0200_0000, 0,
+                        3, 0);
+      commit_block[6] = req.target;
+      raw_commit(req, ok);
+      if (!ok) fail("three-period commit refused");
+      run_blocks(4);
+      settle();
+      loop_align[6] = 1'b1;
+      loop_align_count[6] = 2;
+      run_blocks(12);
+      settle();
+      if (align_checks_done != 1) fail("the realignment was never measured");
+
+      // to software loops: event, no loop-init, no more commands
+      mark = free_items.size();
+      generation = chan_status[6].generation;
+      mode_change(6, 1'b0, ok);
+      if (!ok) fail("mode change to software loops refused");
+      mode_change(6, 1'b1, ok);
+      if (ok) fail("second pending mode change accepted");
+      run_blocks(6);
+      settle();
+      k = find_event(EvLoopMode, 6, mark);
+      if (k < 0) begin
+        fail("no loop-mode event for the change to software loops");
+      end else begin
+        r = free_items[k].item.rec.record;
+        if (r.beat3 != 0 || r.header.generation != generation + 1'b1 || r.header.flags != 0)
+          fail($sformatf("loop-mode event fields: %s", describe(r)));
+      end
+      if (find_init(6, mark) >= 0) fail("loop-init item on a change to software loops");
+      if (chan_status[6].hw_loop) fail("CHAN_STATUS hw_loop set after the change to software loops");
+      for (int j = k + 1; j < free_items.size(); j++) begin
+        if (free_items[j].item.hw_loop) fail("item with hw_loop after the change to software loops");
+      end
+
+      // back to hardware loops: loop-init with the rates in force, ahead of the visit's dump
+      mark = free_items.size();
+      k = last_meas(6);
+      generation = chan_status[6].generation;
+      mode_change(6, 1'b1, ok);
+      if (!ok) fail("mode change to hardware loops refused");
+      run_blocks(8);
+      settle();
+      init_index = find_init(6, mark);
+      if (init_index < 0 || k < 0) begin
+        fail("no loop-init item on the change to hardware loops");
+      end else begin
+        // software loops changed no rate since the last measurement before the request
+        it = free_items[init_index].item;
+        r  = free_items[k].item.rec.record;
+        if (!it.hw_loop || it.rec.record.header.generation != generation + 1'b1 ||
+            it.int_periods != 3 || it.profile != req.cfg.loop_profile ||
+            {it.code_rate, it.carrier_rate} != r.beat3)
+          fail($sformatf(
+               "loop-init after the mode change: hw %b gen %0d periods %0d profile %0d rates %08x %08x",
+               it.hw_loop, it.rec.record.header.generation, it.int_periods, it.profile,
+               it.carrier_rate, it.code_rate));
+        if (find_event(EvLoopMode, 6, mark) < init_index)
+          fail("loop-mode event ahead of its loop-init item");
+        for (int j = mark; j < init_index; j++) begin
+          if (free_items[j].item.rec.ring == RingDump &&
+              int'(free_items[j].item.rec.record.header.channel) == 6 &&
+              free_items[j].item.kind == LoopItemRecord &&
+              free_items[j].item.rec.record.header.generation == generation + 1'b1)
+            fail("dump of the new generation ahead of its loop-init item");
+        end
+      end
+
+      // handover with the last dump in flight: its truncated dump is answered with no command
+      mark = free_items.size();
+      req = make_commit(6, next_block + 1, cfg, 30, 32'h0800_0000, rate, 32'hff00_0000, 0, 2, 7);
+      commit_block[6] = req.target;
+      raw_commit(req, ok);
+      if (!ok) fail("handover commit refused");
+      run_blocks(5);
+      settle();
+      k = -1;
+      for (int j = mark; j < free_items.size(); j++) begin
+        r = free_items[j].item.rec.record;
+        if (free_items[j].item.rec.ring == RingDump && r.header.flags[DumpFlagTruncated]) k = j;
+      end
+      if (k < 0) fail("no truncated dump at the handover");
+      else if (!free_items[k].item.hw_loop) fail("truncated dump of a hardware-loop channel without hw_loop");
+
+      // a stale command with rates is dropped and reported
+      mark = free_items.size();
+      generation = chan_status[6].generation;
+      begin
+        scheduled_cmd_t entry;
+        entry.due = cycle + 2;
+        entry.cmd = '0;
+        entry.cmd.channel = 6;
+        entry.cmd.generation = generation - 1'b1;
+        entry.cmd.has_command = 1'b1;
+        entry.cmd.carrier_rate = 32'h7777_7777;
+        entry.cmd.code_rate = rate;
+        scheduled_cmds.push_back(entry);
+      end
+      repeat (200) @(negedge clk);
+      run_blocks(2);
+      settle();
+      if (find_event(EvCommandStale, 6, mark) < 0) fail("no stale event for an old-generation command");
+      if (free_items[last_meas(6)].item.rec.record.beat3[31:0] == 32'h7777_7777)
+        fail("a stale command's rates were applied");
+
+      // a front-end restart cancels a pending mode change and reports it
+      mark = free_items.size();
+      mode_change(6, 1'b0, ok);
+      if (!ok) fail("mode change before the restart refused");
+      present(BlockRestart, 0);
+      settle();
+      k = find_event(EvLoopMode, 6, mark);
+      if (k < 0) begin
+        fail("no loop-mode cancel event on the front-end restart");
+      end else begin
+        r = free_items[k].item.rec.record;
+        if (r.header.flags != 8'(1 << EventFlagFrontEnd) || r.beat3 != 0 || r.beat1 != 0)
+          fail($sformatf("loop-mode cancel fields: %s", describe(r)));
+        if (find_event(EvFrontEndRestart, 0, mark) < k)
+          fail("restart event ahead of the loop-mode cancel");
+      end
+      if (!chan_status[6].hw_loop) fail("a cancelled mode change took effect");
+      if (chan_enable[6]) fail("channel still enabled after the restart");
+      if (scheduled_cmds.size() != 0) fail("loop commands still scheduled at the end");
+    endtask
+
+    // 64 hardware-loop channels dumping in nearly every block: every command in time for the
+    // next block, and cycles per block against the budget with the loop engine's hold
+    task test_hw_loops_64();
+      mgb_chan_cfg_t cfg;
+      mgb_commit_req_t req;
+      bit ok;
+      longint unsigned worst;
+      longint unsigned sum;
+      int intervals;
+      logic [31:0] rate;
+      model_off = 1'b1;
+      watchdog_limit = 1_500_000;
+      set_signal(0, memory_signal(64));
+      for (int w = 0; w < 64; w++) code_write(w, rnd());
+      model.epoch_schedule(1'b1, 512, 512);
+      rate = safe_rate(64, 1);
+      for (int batch = 0; batch < 8; batch++) begin
+        for (int k = 0; k < 8; k++) begin
+          cfg = make_cfg(0, 1, random_taps(), 0, 0, 0);
+          cfg.loop_mode = 1'b1;
+          req = make_commit(batch * 8 + k, next_block + 1, cfg, CodeIndexWidth'(rnd_range(0, 63)),
+                            rnd(), rate - rnd_range(0, 1000), rnd(), rnd64(), 1, 0);
+          raw_commit(req, ok);
+          if (!ok) fail($sformatf("commit of channel %0d refused", batch * 8 + k));
+        end
+        run_blocks(2);
+        settle();
+      end
+      ring_busy_permille = 0;
+      release_cycles.delete();
+      rate_checks_done = 0;
+      run_blocks(16);
+      settle();
+      worst = 0;
+      sum = 0;
+      intervals = 0;
+      for (int k = 4; k < release_cycles.size(); k++) begin
+        sum += release_cycles[k] - release_cycles[k-1];
+        if (release_cycles[k] - release_cycles[k-1] > worst)
+          worst = release_cycles[k] - release_cycles[k-1];
+        intervals++;
+      end
+      if (intervals == 0) begin
+        fail("no block intervals measured");
+      end else begin
+        $display(
+            "  cycles per block with 64 hardware-loop channels: mean %0d, worst %0d over %0d blocks (budget %0d)",
+            sum / intervals, worst, intervals, CycleBudget);
+        if (worst > CycleBudget)
+          fail($sformatf("worst block took %0d cycles, budget %0d", worst, CycleBudget));
+      end
+      if (rate_checks_done < 64 * 12)
+        fail($sformatf("only %0d commands checked in the next block", rate_checks_done));
+    endtask
+
     task dispatch(int id, int unsigned seed_value);
       case (id)
         0: test_one_channel();
@@ -1377,6 +1663,8 @@
         19: test_commit_late();
         20: test_core_reset();
         21: test_restart_command_race();
+        22: test_hw_loops();
+        23: test_hw_loops_64();
         default: test_random(seed_value);
       endcase
     endtask
@@ -1410,12 +1698,14 @@
       if (assertion_errors != 0) fail($sformatf("%0d RTL assertion failures", assertion_errors));
       if (test_errors == 0) begin
         total_passed++;
-        $display("PASS %s (%0d cycles, %0d records)", test_name, cycles, records_seen);
+        $display("PASS %s (%0d cycles, %0d records, %0d loop-init items)", test_name, cycles,
+                 records_seen, loop_inits_seen);
       end else begin
         total_failed++;
         $display("FAIL %s (%0d errors, %0d cycles)", test_name, test_errors, cycles);
       end
       records_seen = 0;
+      loop_inits_seen = 0;
     endtask
 
     task main();
@@ -1431,6 +1721,8 @@
       end
       if (optional_lost_events == 0) $display("note: no block-lost events seen at this unit");
       if (optional_epoch_events == 0) $display("note: no epoch-off events seen at this unit");
+      $display("item buffer: at most %0d of %0d entries used", max_buffer_level,
+               u_correlator.ItemBufferDepth);
       $display("%0d passed, %0d failed", total_passed, total_failed);
       tb_exit((total_failed == 0 && total_passed > 0) ? 0 : 1);
     endtask

@@ -13,7 +13,9 @@ SOURCES := \
   $(ROOT)/rtl/host/mgb_host_counter.sv \
   $(ROOT)/rtl/host/mgb_host_status.sv \
   $(ROOT)/rtl/host/mgb_host_signals.sv \
+  $(ROOT)/rtl/host/mgb_host_profiles.sv \
   $(ROOT)/rtl/host/mgb_host_code_mem.sv \
+  $(ROOT)/rtl/host/mgb_host_acq.sv \
   $(ROOT)/rtl/host/mgb_host_axil.sv \
   $(ROOT)/rtl/host/mgb_host.sv \
   $(ROOT)/dv/tb/mgb_axil_if.sv \

@@ -19,6 +19,7 @@ static const entry_t entries[] = {
     {"MGB_REG_RING(2,MGB_RING_SEQUENCE)", MGB_REG_RING(2, MGB_RING_SEQUENCE)},
     {"MGB_REG_SIGNAL(7,MGB_SIGNAL_LFSR2_RELOAD)", MGB_REG_SIGNAL(7, MGB_SIGNAL_LFSR2_RELOAD)},
     {"MGB_REG_CHAN_STATUS(63)", MGB_REG_CHAN_STATUS(63)},
+    {"MGB_REG_PROFILE(7,7)", MGB_REG_PROFILE(7, 7)},
     {"MGB_REG_CODE_MEM(4095)", MGB_REG_CODE_MEM(4095)},
     {"MGB_CFG_TAP_OFFSET_SHIFT_OF(4)", MGB_CFG_TAP_OFFSET_SHIFT_OF(4)},
     {"MGB_FIELD(0x0123456789ABCDEF,MGB_HDR_FLAGS)", MGB_FIELD(0x0123456789ABCDEFull, MGB_HDR_FLAGS)},
@@ -45,6 +46,8 @@ int mgb_regs_chan_status(int c) { return (int)MGB_REG_CHAN_STATUS(c); }
 int mgb_regs_stage_cfg(int k) { return (int)MGB_REG_STAGE_CFG(k); }
 
 int mgb_regs_code_mem(int w) { return (int)MGB_REG_CODE_MEM(w); }
+
+int mgb_regs_profile(int p, int k) { return (int)MGB_REG_PROFILE(p, k); }
 
 #ifdef __cplusplus
 }

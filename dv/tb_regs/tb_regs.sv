@@ -23,6 +23,10 @@ module tb_regs;
   import "DPI-C" function int mgb_regs_chan_status(input int c);
   import "DPI-C" function int mgb_regs_stage_cfg(input int k);
   import "DPI-C" function int mgb_regs_code_mem(input int w);
+  import "DPI-C" function int mgb_regs_profile(
+    input int p,
+    input int k
+  );
 
   localparam mgb_cfg_t Cfg = MgbDefaultCfg;
   localparam int NumChannels = Cfg.NumChannels;
@@ -206,6 +210,14 @@ module tb_regs;
     expected["MGB_CMD_ISSUE_CHANNEL_MASK"] = bits(ChannelWidth);
     expected["MGB_CMD_ISSUE_NEXT_VISIT"] = 1 << CmdNextVisitBit;
 
+    expected["MGB_REG_LOOP_MODE"] = RegLoopMode;
+    expected["MGB_LOOP_MODE_CHANNEL_MASK"] = bits(ChannelWidth);
+    expected["MGB_LOOP_MODE_HW"] = 1 << LoopModeHwBit;
+    expected["MGB_PROFILE_COUNT"] = NumProfiles;
+    expected["MGB_PROFILE_WORDS"] = ProfileWords;
+    expected["MGB_REG_PROFILE0"] = RegProfileBase;
+    expected["MGB_PROFILE_STRIDE"] = ProfileStride;
+
     expected["MGB_RING_DUMP"] = RingDump;
     expected["MGB_RING_MEAS"] = RingMeas;
     expected["MGB_RING_EVENT"] = RingEvent;
@@ -253,6 +265,7 @@ module tb_regs;
     expected["MGB_CHAN_STATUS_ERROR"] = 1 << ChanStatusErrorBit;
     expected["MGB_CHAN_STATUS_COMMIT_PENDING"] = 1 << ChanStatusCommitBit;
     expected["MGB_CHAN_STATUS_COMMAND_PENDING"] = 1 << ChanStatusCommandBit;
+    expected["MGB_CHAN_STATUS_HW_LOOP"] = 1 << ChanStatusHwLoopBit;
     expected["MGB_CHAN_STATUS_GENERATION_SHIFT"] = ChanStatusGenerationShift;
     expected["MGB_CHAN_STATUS_GENERATION_MASK"] = bits(GenerationWidth) <<
         ChanStatusGenerationShift;
@@ -396,6 +409,7 @@ module tb_regs;
     expected["MGB_EVENT_CHANNEL_ERROR"] = EvChannelError;
     expected["MGB_EVENT_FE_RESTART"] = EvFrontEndRestart;
     expected["MGB_EVENT_EPOCH_OFF"] = EvEpochCancelled;
+    expected["MGB_EVENT_LOOP_MODE"] = EvLoopMode;
 
     // Function-like macros at the C file's sample arguments
     expected["MGB_REG_STAGE_CFG(7)"] = RegStageCfg + 7 * 4;
@@ -403,6 +417,7 @@ module tb_regs;
     expected["MGB_REG_SIGNAL(7,MGB_SIGNAL_LFSR2_RELOAD)"] = RegSignalBase + 7 * SignalStride +
         SigLfsr2Reload;
     expected["MGB_REG_CHAN_STATUS(63)"] = RegChanStatusBase + 63 * 4;
+    expected["MGB_REG_PROFILE(7,7)"] = RegProfileBase + 7 * ProfileStride + 7 * 4;
     expected["MGB_REG_CODE_MEM(4095)"] = RegCodeMemBase + 4095 * 4;
   endfunction
 
@@ -446,6 +461,11 @@ module tb_regs;
   logic cmd_req_valid;
   mgb_cmd_req_t cmd_req;
   logic cmd_rsp_valid = 1'b0;
+  logic mode_req_valid;
+  mgb_mode_req_t mode_req;
+  logic mode_rsp_valid = 1'b0;
+  mgb_rsp_status_e mode_status = RspOk;
+  mgb_loop_profile_t [NumProfiles-1:0] profiles;
   logic stop;
   logic stopped = 1'b0;
   logic [NumChannels-1:0] chan_error_clear;
@@ -485,6 +505,12 @@ module tb_regs;
   logic rec_idle = 1'b0;
   logic [3:0] irq;
 
+  // The acquisition window answers every access with DECERR, as if nothing sat behind it
+  logic acq_req_valid;
+  mgb_acq_reg_req_t acq_req;
+  logic acq_rsp_valid = 1'b0;
+  logic acq_done = 1'b0;
+
   mgb_host #(
       .Cfg(Cfg)
   ) dut (
@@ -502,6 +528,12 @@ module tb_regs;
       .cmd_req_o         (cmd_req),
       .cmd_rsp_valid_i   (cmd_rsp_valid),
       .cmd_rsp_i         ('{status: RspOk}),
+      .mode_req_valid_o  (mode_req_valid),
+      .mode_req_ready_i  (1'b1),
+      .mode_req_o        (mode_req),
+      .mode_rsp_valid_i  (mode_rsp_valid),
+      .mode_rsp_i        ('{status: mode_status}),
+      .profiles_o        (profiles),
       .stop_o            (stop),
       .stopped_i         (stopped),
       .corr_busy_i       (1'b0),
@@ -542,21 +574,36 @@ module tb_regs;
       .queue_drop_i      (queue_drop),
       .ring_drops_clear_o(ring_drops_clear),
       .rec_idle_i        (rec_idle),
+      .acq_req_valid_o   (acq_req_valid),
+      .acq_req_ready_i   (1'b1),
+      .acq_req_o         (acq_req),
+      .acq_rsp_valid_i   (acq_rsp_valid),
+      .acq_rsp_i         ('{rdata: 32'd0, resp: AxiDecErr}),
+      .acq_done_i        (acq_done),
+      .acq_idle_i        (1'b1),
       .irq_o             (irq)
   );
 
   // Unit responders: one cycle after each request
   mgb_commit_req_t last_commit;
   mgb_cmd_req_t last_cmd;
+  mgb_mode_req_t last_mode;
+  int unsigned mode_requests = 0;
   int unsigned epoch_loads = 0;
 
   always @(posedge clk) begin
     commit_rsp_valid <= commit_req_valid;
     cmd_rsp_valid <= cmd_req_valid;
+    mode_rsp_valid <= mode_req_valid;
     cm_rsp_valid <= cm_req_valid;
+    acq_rsp_valid <= acq_req_valid && !acq_rsp_valid;
     cm_rsp.rdata <= {20'h5A5A5, cm_req.addr};
     if (commit_req_valid) last_commit <= commit_req;
     if (cmd_req_valid) last_cmd <= cmd_req;
+    if (mode_req_valid) begin
+      last_mode <= mode_req;
+      mode_requests++;
+    end
     if (epoch_load) epoch_loads++;
   end
 
@@ -603,7 +650,8 @@ module tb_regs;
     SrcDumpRing,
     SrcMeasRing,
     SrcEventRing,
-    SrcRingHalted
+    SrcRingHalted,
+    SrcAcqDone
   } source_e;
 
   // Stimulus changes at the falling edge, away from the sampling edge
@@ -622,6 +670,7 @@ module tb_regs;
       SrcMeasRing: ring_advance[RingMeas] = 1'b1;
       SrcEventRing: ring_advance[RingEvent] = 1'b1;
       SrcRingHalted: ring_halt[1] = 1'b1;
+      SrcAcqDone: acq_done = 1'b1;
       default: ;
     endcase
     mark_valid = source == SrcTimeMark || source == SrcMarkOverrun;
@@ -635,6 +684,7 @@ module tb_regs;
     mark_valid = 1'b0;
     ring_advance = '0;
     ring_halt = '0;
+    acq_done = 1'b0;
   endtask
 
   // Checks the status bits and interrupt line of one event
@@ -653,6 +703,9 @@ module tb_regs;
 
   task automatic drive_behaviour();
     logic [255:0] word;
+    mgb_axil_resp_e resp_partial;
+    mgb_axil_resp_e resp_end;
+    bit [31:0] rdata_end;
     longint irq_all;
     int stage_count;
 
@@ -781,7 +834,9 @@ module tb_regs;
     word |= 256'(1) << hv("MGB_CFG_LOOP_MODE_SHIFT");
     write(mgb_regs_stage_cfg(int'(hv("MGB_CFG_LOOP_MODE_SHIFT") / 32)), word[32*(hv(
           "MGB_CFG_LOOP_MODE_SHIFT")/32)+:32], AxilOkay, "STAGE_CFG");
-    write(hv("MGB_REG_COMMIT"), 2, AxilSlvErr, "COMMIT with loop mode 1");
+    write(hv("MGB_REG_COMMIT"), 2, AxilOkay, "COMMIT with loop mode 1");
+    check(last_commit.op == CommitAdd && last_commit.channel == 2 && last_commit.cfg.loop_mode,
+          "COMMIT carries loop mode 1");
     write(hv("MGB_REG_COMMIT_CANCEL"), 9, AxilOkay, "COMMIT_CANCEL");
     check(last_commit.op == CommitCancel && last_commit.channel == 9, "COMMIT_CANCEL channel");
     read(hv("MGB_REG_COMMIT"), 0, "COMMIT reads zero");
@@ -793,6 +848,42 @@ module tb_regs;
     write(hv("MGB_REG_CMD_ISSUE"), hv("MGB_CMD_ISSUE_NEXT_VISIT") | 21, AxilOkay, "CMD_ISSUE");
     check(last_cmd.channel == 21 && last_cmd.next_visit, "CMD_ISSUE fields");
     read(hv("MGB_REG_CMD_ISSUE"), 0, "CMD_ISSUE reads zero");
+
+    // Loop mode: the B response waits for the correlator's answer
+    write(hv("MGB_REG_LOOP_MODE"), hv("MGB_LOOP_MODE_HW") | 45, AxilOkay, "LOOP_MODE hardware");
+    check(mode_requests == 1 && last_mode.channel == 45 && last_mode.hw_loop,
+          "LOOP_MODE hardware fields");
+    write(hv("MGB_REG_LOOP_MODE"), 63, AxilOkay, "LOOP_MODE software");
+    check(mode_requests == 2 && last_mode.channel == 63 && !last_mode.hw_loop,
+          "LOOP_MODE software fields");
+    mode_status = RspRefused;
+    write(hv("MGB_REG_LOOP_MODE"), hv("MGB_LOOP_MODE_HW") | 3, AxilSlvErr, "LOOP_MODE refused");
+    check(mode_requests == 3 && last_mode.channel == 3, "LOOP_MODE refused reaches the unit");
+    mode_status = RspOk;
+    read(hv("MGB_REG_LOOP_MODE"), 0, "LOOP_MODE reads zero");
+    bfm.write(32'(hv("MGB_REG_LOOP_MODE")), 32'(hv("MGB_LOOP_MODE_HW") | 7), 4'h7, resp_partial);
+    check(resp_partial == AxilSlvErr && mode_requests == 3, "LOOP_MODE partial strobes");
+
+    // Loop profiles: every word of every profile, through the header's offsets
+    for (int p = 0; p < int'(hv("MGB_PROFILE_COUNT")); p++) begin
+      for (int k = 0; k < int'(hv("MGB_PROFILE_WORDS")); k++) begin
+        read(mgb_regs_profile(p, k), 0, "PROFILE after reset");
+        write(mgb_regs_profile(p, k), {4'(p), 4'(k), 24'h5A_C3E1 ^ 24'(p * 77 + k * 13)}, AxilOkay,
+              "PROFILE");
+      end
+    end
+    for (int p = 0; p < int'(hv("MGB_PROFILE_COUNT")); p++) begin
+      for (int k = 0; k < int'(hv("MGB_PROFILE_WORDS")); k++) begin
+        logic [31:0] want;
+        want = {4'(p), 4'(k), 24'h5A_C3E1 ^ 24'(p * 77 + k * 13)};
+        read(mgb_regs_profile(p, k), want, "PROFILE");
+        check(profiles[p].word[k] == want, $sformatf("profile %0d word %0d reaches the port", p, k
+              ));
+      end
+    end
+    read_write(mgb_regs_profile(5, 3), bits(32), "PROFILE 5 word 3");
+    bfm.read(32'(mgb_regs_profile(7, 7) + 4), rdata_end, resp_end);
+    check(resp_end == AxilDecErr && rdata_end == 0, "no register after the last profile");
 
     // Status and indices
     stopped = 1'b1;
@@ -813,6 +904,7 @@ module tb_regs;
     chan_enable = NumChannels'(64'h8000_0002_0000_0001);
     chan_error = NumChannels'(64'h0000_0004_8000_0000);
     chan_status[NumChannels-1] = '{
+        hw_loop: 1'b1,
         enabled: 1'b1,
         error: 1'b0,
         commit_pending: 1'b1,
@@ -820,6 +912,7 @@ module tb_regs;
         generation: 8'hC3
     };
     chan_status[5] = '{
+        hw_loop: 1'b0,
         enabled: 1'b0,
         error: 1'b1,
         commit_pending: 1'b0,
@@ -831,8 +924,8 @@ module tb_regs;
     read(hv("MGB_REG_CHAN_ERROR_LO"), 32'h8000_0000, "CHAN_ERROR_LO");
     read(hv("MGB_REG_CHAN_ERROR_HI"), 32'h0000_0004, "CHAN_ERROR_HI");
     read(mgb_regs_chan_status(NumChannels - 1), hv("MGB_CHAN_STATUS_ENABLED") | hv(
-         "MGB_CHAN_STATUS_COMMIT_PENDING") | (64'hC3 << hv("MGB_CHAN_STATUS_GENERATION_SHIFT")),
-         "CHAN_STATUS enabled");
+         "MGB_CHAN_STATUS_COMMIT_PENDING") | hv("MGB_CHAN_STATUS_HW_LOOP") | (64'hC3 << hv(
+         "MGB_CHAN_STATUS_GENERATION_SHIFT")), "CHAN_STATUS enabled");
     read(mgb_regs_chan_status(5), hv("MGB_CHAN_STATUS_ERROR") | hv("MGB_CHAN_STATUS_COMMAND_PENDING"
          ), "CHAN_STATUS error");
     check(((64'hC3 << hv("MGB_CHAN_STATUS_GENERATION_SHIFT")) & ~hv(
@@ -895,11 +988,7 @@ module tb_regs;
     irq_event(SrcDumpRing, hv("MGB_IRQ_DUMP_RING"), "MGB_IRQ_LINE_RECORDS");
     irq_event(SrcMeasRing, hv("MGB_IRQ_MEAS_RING"), "MGB_IRQ_LINE_RECORDS");
     irq_event(SrcEventRing, hv("MGB_IRQ_EVENT_RING"), "MGB_IRQ_LINE_RECORDS");
-    // Nothing in this release sets ACQ_DONE, so its line is taken from the enable path
-    force dut.u_status.irq_status_q[IrqAcqDone] = 1'b1;
-    tick(3);
-    for (int k = 0; k < 4; k++) if (irq[k]) expected["MGB_IRQ_LINE_ACQ"] = k;
-    release dut.u_status.irq_status_q[IrqAcqDone];
+    irq_event(SrcAcqDone, hv("MGB_IRQ_ACQ_DONE"), "MGB_IRQ_LINE_ACQ");
   endtask
 
   initial begin

@@ -212,6 +212,9 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_tests2.svh"
   `include "tb_top_tests3.svh"
+  `include "tb_top_tests_record.svh"
+  `include "tb_top_tests_host.svh"
+  `include "tb_top_tests_acq.svh"
   `include "tb_top_run.svh"
 
   // ---------------------------------------------------------------- test selection

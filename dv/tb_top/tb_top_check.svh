@@ -1,9 +1,11 @@
 // Record checker and block-stream tracking against the reference model
 
 // ---------------------------------------------------------------- block stream
-// The model takes one block at a time. Whether a block was lost comes from
-// the engine's block-lost events, and every lost block must fall in a window
-// that the test opened because it disturbed the sample path.
+// The model takes one block at a time. A test that drops words itself names
+// the blocks that must be lost, and the model steps those lost whatever the
+// engine reports. Elsewhere a lost block comes from the engine's block-lost
+// events and must fall in a window that the test opened because it disturbed
+// the sample path.
 bit              model_started;
 int unsigned     model_epoch;
 int unsigned     events_epoch;
@@ -23,8 +25,12 @@ typedef struct {
   int unsigned     epoch;
   longint unsigned first;
   longint unsigned last;
+  bit              must;
 } lost_window_t;
 lost_window_t lost_windows[$];
+
+// Blocks that must be stepped ready with all their words; set to 1 when they are
+bit ready_watch[longint unsigned];
 
 // command-applied events by channel and block, for next-visit commands
 bit command_applied_at[longint unsigned];
@@ -38,12 +44,26 @@ function automatic int unsigned stream_epoch_now();
 endfunction
 
 function automatic void allow_lost(int unsigned epoch, longint unsigned first, longint unsigned last);
-  lost_windows.push_back('{epoch, first, last});
+  lost_windows.push_back('{epoch, first, last, 1'b0});
+endfunction
+
+// The test dropped words of every block in the window, so the model steps
+// them lost whatever the engine reports
+function automatic void expect_lost(int unsigned epoch, longint unsigned first, longint unsigned last);
+  lost_windows.push_back('{epoch, first, last, 1'b1});
 endfunction
 
 function automatic bit lost_allowed(int unsigned epoch, longint unsigned block);
   foreach (lost_windows[k])
     if (lost_windows[k].epoch == epoch && block >= lost_windows[k].first && block <= lost_windows[k].last)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic bit lost_required(int unsigned epoch, longint unsigned block);
+  foreach (lost_windows[k])
+    if (lost_windows[k].must && lost_windows[k].epoch == epoch && block >= lost_windows[k].first &&
+        block <= lost_windows[k].last)
       return 1'b1;
   return 1'b0;
 endfunction
@@ -130,26 +150,32 @@ task automatic step_block(longint unsigned block);
   mgb_block_tag_t tag;
   string text;
   post_requests(block);
+  post_host_commands(block);
   blk = '0;
   blk.block = 55'(block);
-  if (lost_set.exists(key)) begin
+  if (lost_set.exists(key) || lost_required(model_epoch, block)) begin
     blk.kind = BlockLost;
     blocks_lost++;
-    if (!lost_allowed(model_epoch, block)) begin
+    if (!lost_set.exists(key))
+      fail($sformatf("block %0d not reported lost although words of it were dropped", block));
+    else if (!lost_allowed(model_epoch, block)) begin
       lost_unexpected++;
       fail($sformatf("block %0d lost with no disturbance of the sample path", block));
     end
     lost_set.delete(key);
   end else begin
+    bit complete = 1'b1;
     blk.kind = BlockReady;
     for (int g = 0; g < 64; g++) begin
       longint unsigned wk = word_key(fe_epoch_base + model_epoch, 64 * block + g);
       if (!word_store.exists(wk)) begin
         fail($sformatf("block %0d processed but word %0d was never delivered", block, g));
+        complete = 1'b0;
         break;
       end
       model.put_word(64 * block + g, word_store[wk]);
     end
+    if (complete && ready_watch.exists(key)) ready_watch[key] = 1'b1;
   end
   for (int g = 0; g < 64; g++) word_store.delete(word_key(fe_epoch_base + model_epoch, 64 * block + g));
   tag = model.block(blk);

@@ -196,10 +196,105 @@ task automatic test_corner_prn_reprogram();
   expect_true(matched[2] > 10, "too few events");
 endtask
 
-// Overflow of the crossing FIFO by stopping the core clock mid-integration
+// ---------------------------------------------------------------- lost-block windows
+// Blocks that a test lost on purpose, as bounds for the counters, and the
+// first block after each disturbance, which must arrive whole
+longint unsigned drops_min;
+longint unsigned drops_max;
+int unsigned     lost_min;
+int unsigned     lost_max;
+longint unsigned first_whole[$];
+
+// Every block holding a word of certain_first..certain_last must be lost. A
+// block that holds only words of possible_first..possible_last outside that
+// range is the synchronizer race at an edge and may go either way. When no
+// word can be dropped, the block of the stall itself must arrive whole.
+function automatic void expect_dropped_words(longint unsigned certain_first, longint unsigned certain_last,
+                                             longint unsigned possible_first, longint unsigned possible_last);
+  longint unsigned whole;
+  if (possible_first > possible_last) begin
+    whole = possible_first / 64;
+    ready_watch[block_key(model_epoch, whole)] = 1'b0;
+    first_whole.push_back(whole);
+    return;
+  end
+  drops_max += possible_last - possible_first + 1;
+  if (certain_first <= certain_last) drops_min += certain_last - certain_first + 1;
+  for (longint unsigned b = possible_first / 64; b <= possible_last / 64; b++) begin
+    bit must;
+    must = certain_first <= certain_last && certain_first <= 64 * b + 63 && certain_last >= 64 * b;
+    if (must) expect_lost(model_epoch, b, b);
+    else allow_lost(model_epoch, b, b);
+    lost_max++;
+    if (must) lost_min++;
+    if (must) note($sformatf("block %0d must be lost", b));
+    else note($sformatf("block %0d may be lost", b));
+  end
+  whole = possible_last / 64 + 1;
+  ready_watch[block_key(model_epoch, whole)] = 1'b0;
+  first_whole.push_back(whole);
+endfunction
+
+// The first block after each disturbance was stepped ready with all 64 words,
+// and every channel has a dump over it, compared with the model like all others
+task automatic check_first_whole(int channels);
+  foreach (first_whole[k]) begin
+    longint unsigned b;
+    bit [63:0] covered;
+    b = first_whole[k];
+    covered = '0;
+    expect_true(ready_watch[block_key(model_epoch, b)],
+                $sformatf("block %0d after a disturbance was not processed with all its words", b));
+    foreach (seen_dumps[j])
+      if (seen_dumps[j].beat1 > 512 * b && !seen_dumps[j].header.flags[DumpFlagTruncated])
+        covered[seen_dumps[j].header.channel] = 1'b1;
+    for (int c = 0; c < channels; c++)
+      expect_true(covered[c], $sformatf("channel %0d has no dump over block %0d", c, b));
+  end
+endtask
+
+task automatic expect_counter_range(bit [15:0] addr, string name, longint unsigned low, longint unsigned high);
+  bit [31:0] value;
+  reg_read(addr, value);
+  expect_true(value >= low && value <= high,
+              $sformatf("%s is %0d, expected %0d to %0d", name, value, low, high));
+endtask
+
+// Stops the core clock from word start_word to word restart_word of the
+// front end and names the blocks that must be lost. While the reader stands
+// the FIFO keeps three words (four just after a write, until the read 3 to 5
+// core cycles later). With a0 = n0 / 8 words complete at the stop, of which
+// the last may still be in the packer, the FIFO of eight fills up to word
+// a0 + 4 or a0 + 5, so the first dropped word is a0 + 3 to a0 + 5. The
+// last word completed before the restart (a1 - 1, with a1 = n1 / 8) meets a
+// full FIFO. Word a1 may meet it too, because the reader's first read
+// reaches the writer through two synchronizer flops. Sample counts are read
+// at a clock edge and may be one behind, which the bounds include.
+task automatic stall_core(longint unsigned start_word, longint unsigned restart_word);
+  longint unsigned n0, n1;
+  longint unsigned d0_low, d0_high, d1_low, d1_high;
+  while (fe_samples() < 8 * start_word + 4) @(posedge fe_clk);
+  core_gate = 1'b1;
+  n0 = fe_samples();
+  while (fe_samples() < 8 * restart_word + 2) @(posedge fe_clk);
+  core_gate = 1'b0;
+  n1 = fe_samples();
+  d0_low = (n0 - 1) / 8 + 3;
+  d0_high = (n0 + 1) / 8 + 5;
+  d1_low = (n1 - 1) / 8 - 1;
+  d1_high = (n1 + 1) / 8;
+  note($sformatf("core stopped from sample %0d to %0d, dropped words from %0d..%0d to %0d..%0d", n0, n1,
+                 d0_low, d0_high, d1_low, d1_high));
+  expect_dropped_words(d0_high, d1_low, d0_low, d1_high);
+endtask
+
+// Overflow of the crossing FIFO by stopping the core clock mid-integration.
+// A stall of two words fits in the FIFO and loses nothing. Longer stalls lose
+// exactly the blocks that hold dropped words: one block, two blocks, a start
+// edge and an end edge on a block boundary.
 task automatic test_corner_fe_overflow();
-  longint unsigned done, first, last;
-  bit [31:0] status;
+  longint unsigned done, base;
+  longint unsigned words[5][2] = '{'{20, 22}, '{10, 40}, '{10, 85}, '{60, 140}, '{20, 128}};
   select_front_end(1'b1);
   add_ca_sats(4);
   bring_up(1'b1);
@@ -208,25 +303,38 @@ task automatic test_corner_fe_overflow();
   wait_channels_enabled(4);
   read_block_index(done);
   set_epochs(1'b1, 512 * (done + 4) + 17, 1536);
-  run_blocks(20);
-  first = fe_samples();
-  core_gate = 1'b1;
-  fe_cycles(600);
-  core_gate = 1'b0;
-  last = fe_samples();
-  allow_lost(model_epoch, first / 512 - 1, last / 512 + 8);
-  run_blocks(40);
+  run_blocks(12);
+  for (int k = 0; k < 5; k++) begin
+    base = fe_samples() / 512 + 2;
+    stall_core(64 * base + words[k][0], 64 * base + words[k][1]);
+    run_blocks(10);
+    if (k == 0) begin
+      expect_counter(RegFifoDrops, "FIFO_DROPS after a stall of two words", 1'b0);
+      expect_counter(RegBlocksLost, "BLOCKS_LOST after a stall of two words", 1'b0);
+    end
+  end
+  run_blocks(10);
   finish_stream();
-  expect_counter(RegFifoDrops, "FIFO_DROPS", 1'b1);
-  expect_counter(RegBlocksLost, "BLOCKS_LOST", 1'b1);
-  expect_true(blocks_lost > 0, "no block reported lost after the overflow");
+  expect_counter_range(RegFifoDrops, "FIFO_DROPS", drops_min, drops_max);
+  expect_counter_range(RegBlocksLost, "BLOCKS_LOST", lost_min, lost_max);
+  expect_counter(RegSlotBusy, "SLOT_BUSY", 1'b0);
+  expect_true(blocks_lost >= lost_min && blocks_lost <= lost_max,
+              $sformatf("%0d blocks stepped lost, expected %0d to %0d", blocks_lost, lost_min, lost_max));
   expect_true(irq_seen[IrqFifoDrop], "FIFO_DROP interrupt not seen");
+  check_first_whole(4);
 endtask
 
-// Sample-ring overflow with the correlator held by STOP
+// Sample-ring overflow with the correlator held by STOP. Once STOPPED is up
+// and BLOCK_INDEX reads s, the four slots take blocks s + 1 to s + 4, and
+// every later block finds its slot busy until STOP is cleared. STOP is
+// cleared early in block x = s + 8, after its first word met the busy slot,
+// so s + 5 to s + 8 are lost. Block x + 1 reuses the slot of s + 1, which
+// is released after one block of four visits (about 350 cycles), while its
+// first word arrives about 800 cycles after the clear, so it must be whole.
 task automatic test_corner_ring_overflow();
-  longint unsigned done, first, last;
+  longint unsigned done, stopped_at, clear_block, now;
   bit [31:0] status;
+  int unsigned tries = 0;
   select_front_end(1'b1);
   add_ca_sats(4);
   bring_up(1'b1);
@@ -234,19 +342,35 @@ task automatic test_corner_ring_overflow();
   for (int c = 0; c < 4; c++) commit_ca(c, c, 1 + 4 * c, done + 4, 0.0, 0.0, 0.0, 2);
   wait_channels_enabled(4);
   run_blocks(20);
-  first = fe_samples();
   reg_write(RegCtrl, 32'h1);
-  fe_cycles(512 * 8);
-  reg_read(RegStatus, status);
+  do begin
+    reg_read(RegStatus, status);
+    tries++;
+  end while (!status[StatusStoppedBit] && tries < 1000);
   expect_true(status[StatusStoppedBit], "STATUS.STOPPED low under STOP");
+  read_block_index(stopped_at);
+  clear_block = stopped_at + 8;
+  expect_true(fe_samples() < 512 * clear_block, "the front end passed the planned clear block before STOP held");
+  expect_lost(model_epoch, stopped_at + 5, clear_block);
+  lost_min = 4;
+  lost_max = 4;
+  ready_watch[block_key(model_epoch, clear_block + 1)] = 1'b0;
+  first_whole.push_back(clear_block + 1);
+  while (fe_samples() < 512 * clear_block + 96) @(posedge fe_clk);
+  read_block_index(now);
+  expect_true(now == stopped_at, $sformatf("BLOCK_INDEX moved from %0d to %0d under STOP", stopped_at, now));
   reg_write(RegCtrl, 32'h0);
-  last = fe_samples();
-  allow_lost(model_epoch, first / 512 - 1, last / 512 + 2);
+  expect_true(fe_samples() < 512 * clear_block + 200,
+              $sformatf("STOP cleared at sample %0d, too late in block %0d", fe_samples(), clear_block));
+  note($sformatf("stopped after block %0d, cleared in block %0d", stopped_at, clear_block));
   run_blocks(30);
   finish_stream();
-  expect_counter(RegSlotBusy, "SLOT_BUSY", 1'b1);
-  expect_true(blocks_lost > 0, "no block lost while stopped");
+  expect_counter_range(RegSlotBusy, "SLOT_BUSY", 4, 4);
+  expect_counter_range(RegBlocksLost, "BLOCKS_LOST", 4, 4);
+  expect_counter(RegFifoDrops, "FIFO_DROPS", 1'b0);
+  expect_true(blocks_lost == 4, $sformatf("%0d blocks stepped lost, expected 4", blocks_lost));
   expect_true(irq_seen[IrqSlotBusy], "SLOT_BUSY interrupt not seen");
+  check_first_whole(4);
 endtask
 
 // Data-bit transitions inside 4 ms and 10 ms integrations

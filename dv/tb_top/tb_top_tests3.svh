@@ -29,7 +29,7 @@ always @(negedge fe_clk) begin
     if (pulse != want) begin
       pulse_errors++;
       if (pulse_errors <= 5)
-        fail($sformatf("pulse_o %0b later sample %0d, expected %0b", pulse, count - 1, want));
+        fail($sformatf("pulse_o %0b after sample %0d, expected %0b", pulse, count - 1, want));
     end
   end
   pulse_last_count = count;
@@ -52,7 +52,7 @@ task automatic program_pulse(longint unsigned target, int unsigned width, int un
   pulse_width = width;
   pulse_period = period;
   pulse_enable = enable;
-  // settings arrive through the crossing; checking restarts later it
+  // settings arrive through the crossing; checking restarts after it
   fe_cycles(64);
   pulse_from = fe_samples() + 1;
   pulse_check = 1'b1;
@@ -91,7 +91,7 @@ task automatic test_time_mark_pulse();
     reg_read(RegMarkIndexLo, lo);
     reg_read(RegMarkIndexHi, hi);
     captured = {hi, lo};
-    expect_true(count == count_before + 1, $sformatf("MARK_COUNT %0d later a mark, was %0d", count, count_before));
+    expect_true(count == count_before + 1, $sformatf("MARK_COUNT %0d after a mark, was %0d", count, count_before));
     expect_true(captured >= low && captured <= high,
                 $sformatf("mark captured at index %0d, expected %0d or %0d", captured, low, high));
   end
@@ -139,11 +139,11 @@ task automatic test_time_mark_pulse();
   reg_write(RegPulseCtrl, 32'h1);
   reg_read(RegPulseCtrl, lo);
   if (lo[PulseBusyBit]) reg_write(RegPulseCtrl, 32'h1, AxilSlvErr);
-  else note("PULSE_CTRL BUSY already clear on the read later a write, SLVERR case not reached");
+  else note("PULSE_CTRL BUSY already clear on the read after a write, SLVERR case not reached");
   pulse_check = 1'b0;
 endtask
 
-// ---------------------------------------------------------------- checker restart later a core reset
+// ---------------------------------------------------------------- checker restart after a core reset
 task automatic restart_checker();
   model.reset();
   model_started = 1'b0;
@@ -170,7 +170,7 @@ task automatic start_channels(int count, int periods = 1);
   set_epochs(1'b1, 512 * (done + 4) + 99, 1024 + 77);
 endtask
 
-// The first register access later the core reset starts at the first cycle
+// The first register access after the core reset starts at the first cycle
 task automatic core_reset_and_restart(real hold_ns, int channels);
   longint unsigned previous, later;
   bit [31:0] value;
@@ -181,9 +181,9 @@ task automatic core_reset_and_restart(real hold_ns, int channels);
   rst_n = 1'b1;
   reg_write(RegIrqEnable, 32'h0000_0107);
   reg_read(RegIrqEnable, value);
-  expect_true(value == 32'h0000_0107, "register write in the first cycle later the core reset lost");
+  expect_true(value == 32'h0000_0107, "register write in the first cycle after the core reset lost");
   reg_read(RegId, value);
-  expect_true(value == MgbIdValue, "ID wrong later the core reset");
+  expect_true(value == MgbIdValue, "ID wrong after the core reset");
   restart_checker();
   init_engine();
   set_signal(0, ca_signal());
@@ -211,7 +211,7 @@ task automatic test_reset_fe_alone();
   run_time(30000.0);
   expect_true(irq_seen[IrqFrontEndRestart], "FE_RESTART interrupt not seen");
   reg_read(RegChanErrorLo, lo);
-  expect_true(lo[3:0] == 4'hf, $sformatf("CHAN_ERROR_LO %08h later the front-end reset", lo));
+  expect_true(lo[3:0] == 4'hf, $sformatf("CHAN_ERROR_LO %08h after the front-end reset", lo));
   reg_write(RegChanErrorLo, lo);
   for (int c = 0; c < 4; c++) model.clear_error(c);
   reg_read(RegChanErrorLo, lo);
@@ -256,7 +256,7 @@ task automatic test_fe_reset_pending();
   fe_reset(200.0);
   run_time(20000.0);
   reg_read(RegCommitStatus, lo);
-  expect_true(lo[7:0] == 0, $sformatf("%0d commit entries in use later the front-end reset", lo[7:0]));
+  expect_true(lo[7:0] == 0, $sformatf("%0d commit entries in use after the front-end reset", lo[7:0]));
   reg_read(RegChanErrorLo, lo);
   reg_write(RegChanErrorLo, lo);
   for (int c = 0; c < 4; c++) model.clear_error(c);
@@ -350,7 +350,7 @@ task automatic test_core_reset_pulse();
   rst_n = 1'b1;
   fe_cycles(8000);
   note($sformatf("pulse checked on %0d samples across the core reset, %0d high", pulse_checked, pulse_high));
-  expect_true(pulse_high > 100, "pulse stopped later the core reset");
+  expect_true(pulse_high > 100, "pulse stopped after the core reset");
   pulse_check = 1'b0;
 endtask
 
@@ -428,7 +428,7 @@ task automatic test_error_response();
     reg_write(ring_reg(1, RingCtrl), 32'h1);
   end
   reg_read(ring_reg(1, RingCtrl), ctrl);
-  expect_true(ctrl[0] && !ctrl[RingHaltedBit], $sformatf("ring CTRL %0h later the restart", ctrl));
+  expect_true(ctrl[0] && !ctrl[RingHaltedBit], $sformatf("ring CTRL %0h after the restart", ctrl));
   // A ring's sequence counter restarts at 0 when it is enabled (interface, "Rings")
   rings[1].next_sequence = 0;
   begin
@@ -439,7 +439,7 @@ task automatic test_error_response();
   end
   run_blocks(40);
   finish_stream();
-  expect_true(matched[1] > 10, "no measurement records later the ring restart");
+  expect_true(matched[1] > 10, "no measurement records after the ring restart");
 endtask
 
 task automatic test_backpressure();
@@ -469,7 +469,7 @@ task automatic check_rw(bit [15:0] addr, bit [31:0] mask, bit [31:0] value);
   reg_write(addr, value);
   reg_read(addr, got);
   if ((got & mask) != (value & mask))
-    fail($sformatf("register 0x%04h reads %08h later writing %08h (mask %08h)", addr, got, value, mask));
+    fail($sformatf("register 0x%04h reads %08h after writing %08h (mask %08h)", addr, got, value, mask));
 endtask
 
 task automatic test_registers();
@@ -578,7 +578,7 @@ task automatic test_registers();
 
   // unmapped addresses get DECERR for reads and writes
   unmapped = '{16'h001C, 16'h0028, 16'h002C, 16'h0054, 16'h00FC, 16'h010C, 16'h0124, 16'h0140, 16'h0264,
-               16'h0294, 16'h0360, 16'h0500, 16'h0900, 16'h1000, 16'h3FFC, 16'h8000, 16'hFFFC};
+               16'h0298, 16'h0360, 16'h0500, 16'h0900, 16'h1000, 16'h3FFC, 16'h8000, 16'hFFFC};
   foreach (unmapped[k]) begin
     reg_read(unmapped[k], value, AxilDecErr);
     reg_write(unmapped[k], 32'h0, AxilDecErr);
@@ -607,10 +607,6 @@ task automatic test_registers();
     reg_write(RegCommit, 32'h103, AxilSlvErr);
     req.cfg = make_cfg(0, 4, 32'h3ff, 32'h1);
     req.cfg.tap_offset[4] = 10'sd257;
-    stage_commit(req);
-    reg_write(RegCommit, 32'h103, AxilSlvErr);
-    req.cfg = make_cfg(0, 4, 32'h3ff, 32'h1);
-    req.cfg.loop_mode = 1'b1;
     stage_commit(req);
     reg_write(RegCommit, 32'h103, AxilSlvErr);
     // eight entries fill, the ninth and a second one for a channel are refused
@@ -644,9 +640,9 @@ task automatic test_registers();
   reg_read(RegIrqStatus, later);
   expect_true(!later[IrqFifoDrop], "IRQ_STATUS bit not cleared by writing 1");
   reg_read(RegFifoDrops, value);
-  expect_true(value > 0, "FIFO_DROPS zero later an overflow");
+  expect_true(value > 0, "FIFO_DROPS zero after an overflow");
   reg_read(RegBlocksLost, value);
-  expect_true(value > 0, "BLOCKS_LOST zero later an overflow");
+  expect_true(value > 0, "BLOCKS_LOST zero after an overflow");
   reg_write(RegFifoDrops, 32'h1234_5678);
   reg_read(RegFifoDrops, value);
   expect_true(value == 0, "FIFO_DROPS not cleared by a write");
@@ -715,6 +711,6 @@ task automatic test_registers();
       end
     join
     if (ar_at <= w_at) expect_true(seen == old_value, $sformatf("read accepted with the write returned %08h", seen));
-    else expect_true(seen == new_value, "read accepted later the write returned the old value");
+    else expect_true(seen == new_value, "read accepted after the write returned the old value");
   end
 endtask

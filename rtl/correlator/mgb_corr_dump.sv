@@ -1,15 +1,17 @@
 // Correlator visit end and record formation
 //
 // We finish visit slots in order: store the channel context, emit the visit's
-// records one per cycle (truncated dump, dump, measurement, then events) and
-// free the slot. Events that belong to no visit (host cancels, stale loop
-// commands, a front-end restart) are owed per channel and fill idle cycles.
+// items (truncated dump, loop-init, dump, measurement, then events) and free
+// the slot. Events that belong to no visit (host cancels, stale loop commands,
+// a front-end restart) are owed per channel and fill idle cycles. Items are
+// spaced at the loop engine's worst accept schedule, so the buffer behind us
+// never fills and we never wait on the record path.
 module mgb_corr_dump
   import mgb_pkg::*;
 #(
     parameter mgb_cfg_t Cfg = MgbDefaultCfg,
     parameter type code_ctx_t = mgb_code_ctx_t,
-    parameter type rec_item_t = mgb_rec_item_t,
+    parameter type item_t = mgb_loop_item_t,
     localparam int unsigned NumChannels = Cfg.NumChannels
 ) (
     input logic clk_i,
@@ -29,6 +31,7 @@ module mgb_corr_dump
     // Channel state and owed events
     input  logic                                            stop_i,
     input  logic [    NumChannels-1:0][GenerationWidth-1:0] generation_i,
+    input  logic [    NumChannels-1:0]                      loop_mode_i,
     input  logic                                            cancel_event_valid_i,
     input  logic [   ChannelWidth-1:0]                      cancel_event_channel_i,
     input  logic                                            stale_event_valid_i,
@@ -38,13 +41,15 @@ module mgb_corr_dump
     input  logic [    NumChannels-1:0]                      restart_stopped_i,
     input  logic [    NumChannels-1:0]                      restart_commits_i,
     input  logic [    NumChannels-1:0]                      restart_commands_i,
+    input  logic [    NumChannels-1:0]                      restart_modes_i,
+    input  logic [    NumChannels-1:0]                      restart_mode_hw_i,
     input  logic                                            restart_epoch_i,
     output logic                                            events_busy_o,
     output logic                                            busy_o,
 
-    // Records
-    output logic      rec_valid_o,
-    output rec_item_t rec_o,
+    // Items to the loop engine
+    output logic  item_valid_o,
+    output item_t item_o,
 
     // Slot release and channel updates
     output logic                       slot_free_valid_o,
@@ -61,36 +66,28 @@ module mgb_corr_dump
     output logic                       block_lost_o
 );
 
-  localparam int unsigned RecordKinds = 10;
+  localparam int unsigned RecordKinds = 12;
   localparam int unsigned KindWidth = 4;
   localparam int unsigned WordSelectWidth = 2;
-  localparam int unsigned OwedKinds = 4;
+  localparam int unsigned OwedKinds = 5;
   localparam int unsigned RecordGap = 4;
-  localparam int unsigned RecordGapWidth = 2;
+  localparam int unsigned DumpGap = 48;
+  localparam int unsigned GapWidth = 6;
 
   typedef enum logic [KindWidth-1:0] {
     KindTruncated = 4'd0,
-    KindDump = 4'd1,
-    KindMeas = 4'd2,
-    KindCommitLate = 4'd3,
-    KindCommandCancelled = 4'd4,
-    KindCommitApplied = 4'd5,
-    KindCommandStale = 4'd6,
-    KindCommandApplied = 4'd7,
-    KindChannelError = 4'd8,
-    KindBlockLost = 4'd9
+    KindLoopInit = 4'd1,
+    KindDump = 4'd2,
+    KindMeas = 4'd3,
+    KindCommitLate = 4'd4,
+    KindCommandCancelled = 4'd5,
+    KindCommitApplied = 4'd6,
+    KindLoopMode = 4'd7,
+    KindCommandStale = 4'd8,
+    KindCommandApplied = 4'd9,
+    KindChannelError = 4'd10,
+    KindBlockLost = 4'd11
   } kind_e;
-
-  function automatic logic [ChannelWidth:0] first_set(input logic [NumChannels-1:0] mask);
-    logic [ChannelWidth:0] result;
-    result = '0;
-    for (int c = NumChannels - 1; c >= 0; c--) begin
-      if (mask[c]) begin
-        result = {1'b1, ChannelWidth'(c)};
-      end
-    end
-    return result;
-  endfunction
 
   function automatic logic [KindWidth:0] first_kind(input logic [RecordKinds-1:0] mask);
     logic [KindWidth:0] result;
@@ -144,39 +141,55 @@ module mgb_corr_dump
   logic store_write;
   logic record_space;
   logic owed_emit;
-  logic [RecordGapWidth-1:0] record_gap_q;
 
-  // The record writer takes at most one record every RecordGap cycles, since
-  // each record costs its single-port queue two writes and two reads. Visits
-  // emit a few records at most, so the spacing never holds up a visit for long.
-  assign record_space = (record_gap_q == '0);
+  // We follow the loop engine's worst accept schedule: after an item it takes
+  // nothing for RecordGap cycles, and after a hardware-loop dump nothing for
+  // DumpGap cycles. Items thus never pile up in the buffer behind us, and a
+  // visit that dumps for hardware loops holds its later items until the loop
+  // engine could take them.
+  logic [GapWidth-1:0] engine_gap_q;
+  logic next_is_dump;
+  logic next_hw_dump;
+  logic emit_hw_dump;
+
+  assign record_space = (engine_gap_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_gap_q <= '0;
+      engine_gap_q <= '0;
+    end else if (emit_hw_dump) begin
+      engine_gap_q <= GapWidth'(DumpGap - 1);
     end else if (seq_emit || owed_emit) begin
-      record_gap_q <= RecordGapWidth'(RecordGap - 1);
+      engine_gap_q <= GapWidth'(RecordGap - 1);
     end else if (!record_space) begin
-      record_gap_q <= record_gap_q - 1'b1;
+      engine_gap_q <= engine_gap_q - 1'b1;
     end
   end
+
   mgb_chan_ctx_t channel_context;
 
   assign start = !running_q && slot_valid_i[seq_slot_q] && done_i[seq_slot_q];
   assign finish = running_q && (pending_q == '0) && !store_needed_q;
   assign next_kind = first_kind(pending_q);
+  assign next_is_dump = (next_kind[KindWidth-1:0] == KindTruncated) ||
+      (next_kind[KindWidth-1:0] == KindDump);
+  assign next_hw_dump = (next_kind[KindWidth-1:0] == KindDump) ? slot_i[seq_slot_q].loop_mode :
+      (next_kind[KindWidth-1:0] == KindTruncated) && slot_i[seq_slot_q].truncated_loop_mode;
   assign seq_emit = running_q && next_kind[KindWidth] && record_space;
+  assign emit_hw_dump = seq_emit && next_hw_dump;
   assign store_write = running_q && store_needed_q && store_held_q;
   assign store_take = store_write && (store_word_q == 2'd3);
 
   always_comb begin
     kinds = '0;
     kinds[KindTruncated] = slot_i[seq_slot_q].truncated;
+    kinds[KindLoopInit] = slot_i[seq_slot_q].loop_init;
     kinds[KindDump] = result_i[seq_slot_q].dump;
     kinds[KindMeas] = slot_i[seq_slot_q].latch && result_i[seq_slot_q].meas && !result_i[seq_slot_q].error;
     kinds[KindCommitLate] = slot_i[seq_slot_q].commit_late;
     kinds[KindCommandCancelled] = slot_i[seq_slot_q].command_cancelled;
     kinds[KindCommitApplied] = slot_i[seq_slot_q].commit_applied;
+    kinds[KindLoopMode] = slot_i[seq_slot_q].mode_changed;
     kinds[KindCommandStale] = slot_i[seq_slot_q].command_stale;
     kinds[KindCommandApplied] = slot_i[seq_slot_q].command_applied;
     kinds[KindChannelError] = result_i[seq_slot_q].error;
@@ -244,8 +257,7 @@ module mgb_corr_dump
     end else begin
       error_set_valid_o <= finish && result_i[seq_slot_q].error;
       error_set_channel_o <= slot_i[seq_slot_q].channel;
-      loop_set_valid_o <= seq_emit && (next_kind[KindWidth-1:0] == KindDump) &&
-          slot_i[seq_slot_q].loop_mode;
+      loop_set_valid_o <= emit_hw_dump;
       loop_set_channel_o <= slot_i[seq_slot_q].channel;
       chan_error_irq_o <= (finish && result_i[seq_slot_q].error) ||
           (restart_valid_i && (restart_stopped_i != '0));
@@ -275,6 +287,8 @@ module mgb_corr_dump
   // Owed events
   logic [NumChannels-1:0] owed_fe_commit_q;
   logic [NumChannels-1:0] owed_fe_command_q;
+  logic [NumChannels-1:0] owed_fe_mode_q;
+  logic [NumChannels-1:0] restart_mode_hw_q;
   logic owed_restart_q;
   logic [NumChannels-1:0] restart_detail_q;
   logic restart_epoch_q;
@@ -282,14 +296,16 @@ module mgb_corr_dump
   logic [NumChannels-1:0] owed_stale_q;
   logic [ChannelWidth:0] fe_commit_first;
   logic [ChannelWidth:0] fe_command_first;
+  logic [ChannelWidth:0] fe_mode_first;
   logic [ChannelWidth:0] cancel_first;
   logic [ChannelWidth:0] stale_first;
   logic [OwedKinds-1:0] owed_select;
 
-  assign fe_commit_first = first_set(owed_fe_commit_q);
-  assign fe_command_first = first_set(owed_fe_command_q);
-  assign cancel_first = first_set(owed_cancel_q);
-  assign stale_first = first_set(owed_stale_q);
+  assign fe_commit_first = first_set(MaxChannels'(owed_fe_commit_q));
+  assign fe_command_first = first_set(MaxChannels'(owed_fe_command_q));
+  assign fe_mode_first = first_set(MaxChannels'(owed_fe_mode_q));
+  assign cancel_first = first_set(MaxChannels'(owed_cancel_q));
+  assign stale_first = first_set(MaxChannels'(owed_stale_q));
 
   always_comb begin
     owed_select = '0;
@@ -297,10 +313,12 @@ module mgb_corr_dump
       owed_select[0] = 1'b1;
     end else if (fe_command_first[ChannelWidth]) begin
       owed_select[1] = 1'b1;
-    end else if (owed_restart_q) begin
+    end else if (fe_mode_first[ChannelWidth]) begin
       owed_select[2] = 1'b1;
-    end else if (cancel_first[ChannelWidth] || stale_first[ChannelWidth]) begin
+    end else if (owed_restart_q) begin
       owed_select[3] = 1'b1;
+    end else if (cancel_first[ChannelWidth] || stale_first[ChannelWidth]) begin
+      owed_select[4] = 1'b1;
     end
   end
 
@@ -310,6 +328,8 @@ module mgb_corr_dump
     if (!rst_ni) begin
       owed_fe_commit_q <= '0;
       owed_fe_command_q <= '0;
+      owed_fe_mode_q <= '0;
+      restart_mode_hw_q <= '0;
       owed_restart_q <= 1'b0;
       restart_detail_q <= '0;
       restart_epoch_q <= 1'b0;
@@ -324,18 +344,23 @@ module mgb_corr_dump
           owed_fe_command_q[fe_command_first[ChannelWidth-1:0]] <= 1'b0;
         end
         if (owed_select[2]) begin
+          owed_fe_mode_q[fe_mode_first[ChannelWidth-1:0]] <= 1'b0;
+        end
+        if (owed_select[3]) begin
           owed_restart_q <= 1'b0;
         end
-        if (owed_select[3] && cancel_first[ChannelWidth]) begin
+        if (owed_select[4] && cancel_first[ChannelWidth]) begin
           owed_cancel_q[cancel_first[ChannelWidth-1:0]] <= 1'b0;
         end
-        if (owed_select[3] && !cancel_first[ChannelWidth]) begin
+        if (owed_select[4] && !cancel_first[ChannelWidth]) begin
           owed_stale_q[stale_first[ChannelWidth-1:0]] <= 1'b0;
         end
       end
       if (restart_valid_i) begin
         owed_fe_commit_q <= restart_commits_i;
         owed_fe_command_q <= restart_commands_i;
+        owed_fe_mode_q <= restart_modes_i;
+        restart_mode_hw_q <= restart_mode_hw_i;
         owed_restart_q <= 1'b1;
         restart_detail_q <= restart_stopped_i;
         restart_epoch_q <= restart_epoch_i;
@@ -350,14 +375,15 @@ module mgb_corr_dump
   end
 
   assign events_busy_o = restart_valid_i || owed_restart_q || (owed_fe_commit_q != '0) ||
-      (owed_fe_command_q != '0);
+      (owed_fe_command_q != '0) || (owed_fe_mode_q != '0);
   assign busy_o = running_q;
 
   // Record formation
   logic [SampleIndexWidth-1:0] block_start;
   logic [ChannelWidth-1:0] channel;
   logic [7:0] front_end_flags;
-  rec_item_t record;
+  mgb_rec_item_t record;
+  item_t item;
 
   assign block_start = {slot_i[seq_slot_q].block, BlockOffsetWidth'(0)};
   assign channel = slot_i[seq_slot_q].channel;
@@ -377,6 +403,10 @@ module mgb_corr_dump
             slot_i[seq_slot_q].acc,
             slot_i[seq_slot_q].truncated_period_index
           );
+        end
+        KindLoopInit: begin
+          record.record.header.channel = channel;
+          record.record.header.generation = slot_i[seq_slot_q].generation;
         end
         KindDump: begin
           record.ring = RingDump;
@@ -436,9 +466,20 @@ module mgb_corr_dump
             EvCommitApplied,
             channel,
             '0,
-            slot_i[seq_slot_q].generation,
+            slot_i[seq_slot_q].truncated_generation + 1'b1,
             slot_i[seq_slot_q].block,
             64'(slot_i[seq_slot_q].commit_start)
+          );
+        end
+        KindLoopMode: begin
+          record.ring = RingEvent;
+          record.record = pack_event(
+            EvLoopMode,
+            channel,
+            '0,
+            slot_i[seq_slot_q].generation,
+            slot_i[seq_slot_q].block,
+            64'(slot_i[seq_slot_q].loop_mode)
           );
         end
         KindCommandStale: begin
@@ -491,6 +532,16 @@ module mgb_corr_dump
       );
     end else if (owed_select[2]) begin
       record.ring = RingEvent;
+      record.record = pack_event(
+        EvLoopMode,
+        fe_mode_first[ChannelWidth-1:0],
+        front_end_flags,
+        generation_i[fe_mode_first[ChannelWidth-1:0]],
+        '0,
+        64'(restart_mode_hw_q[fe_mode_first[ChannelWidth-1:0]])
+      );
+    end else if (owed_select[3]) begin
+      record.ring = RingEvent;
       record.record =
           pack_event(EvFrontEndRestart, '0, front_end_flags, '0, '0, 64'(restart_detail_q));
       record.record.beat4 = {63'd0, restart_epoch_q};
@@ -517,17 +568,43 @@ module mgb_corr_dump
     end
   end
 
+  // Loop fields: the old track's for a truncated dump, the visit's for its
+  // other items, and only the loop mode for events outside a visit
+  always_comb begin
+    item = '0;
+    item.rec = record;
+    if (seq_emit) begin
+      item.kind = (next_kind[KindWidth-1:0] == KindLoopInit) ? LoopItemInit : LoopItemRecord;
+      if (next_kind[KindWidth-1:0] == KindTruncated) begin
+        item.hw_loop = slot_i[seq_slot_q].truncated_loop_mode;
+        item.profile = slot_i[seq_slot_q].truncated_profile;
+        item.int_periods = slot_i[seq_slot_q].truncated_int_periods;
+        item.carrier_rate = slot_i[seq_slot_q].truncated_carrier_rate;
+        item.code_rate = slot_i[seq_slot_q].truncated_code_rate;
+      end else if (next_kind[KindWidth-1:0] != KindBlockLost) begin
+        item.hw_loop = slot_i[seq_slot_q].loop_mode;
+        item.profile = slot_i[seq_slot_q].loop_profile;
+        item.int_periods = slot_i[seq_slot_q].int_periods;
+        item.carrier_rate = slot_i[seq_slot_q].carrier_rate;
+        item.code_rate = slot_i[seq_slot_q].code_rate;
+      end
+    end else if (owed_select[0] || owed_select[1] || owed_select[2] || owed_select[4]) begin
+      item.kind = LoopItemRecord;
+      item.hw_loop = loop_mode_i[record.record.header.channel];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_valid_o <= 1'b0;
+      item_valid_o <= 1'b0;
     end else begin
-      rec_valid_o <= seq_emit || owed_emit;
+      item_valid_o <= seq_emit || owed_emit;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (seq_emit || owed_emit) begin
-      rec_o <= record;
+      item_o <= item;
     end
   end
 
@@ -550,6 +627,28 @@ module mgb_corr_dump
 
   // No records while stopped outside a visit
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_emit |-> !stop_i);
+
+  // Nothing leaves within DumpGap cycles of a hardware-loop dump
+  logic [GapWidth-1:0] since_hw_dump_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_hw_dump_q <= GapWidth'(DumpGap);
+    end else if (emit_hw_dump) begin
+      since_hw_dump_q <= '0;
+    end else if (since_hw_dump_q != GapWidth'(DumpGap)) begin
+      since_hw_dump_q <= since_hw_dump_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   seq_emit || owed_emit |-> since_hw_dump_q >= GapWidth'(DumpGap - 1));
+
+  // Only dump items mark a channel for the interlock
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_hw_dump |-> next_is_dump);
+
+  // A loop-init item precedes the dump of its visit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   seq_emit && next_kind[KindWidth-1:0] == KindDump |-> !pending_q[KindLoopInit]);
 `endif
 
 endmodule

@@ -1,10 +1,11 @@
-// Pending commits and NCO commands of the correlator
+// Pending commits, NCO commands and loop-mode changes of the correlator
 //
-// Commits sit in a few flop entries matched by channel, and command rates in a
-// 1R1W register file with per-channel flags. The scheduler's consuming read
-// takes a snapshot of one channel's entry and flags and clears the command
-// flag; a write in the same cycle wins, and a command that is not yet due is
-// put back.
+// Commits sit in a few flop entries matched by channel. Command rates and
+// command targets sit in two 1R1W register files, with per-channel flags in
+// flops, and loop-mode changes are a flag and a mode per channel. The
+// scheduler's consuming read takes a snapshot of one channel's entries and
+// flags and clears them; a command write in the same cycle wins, and a command
+// that is not yet due is put back.
 module mgb_corr_pending
   import mgb_pkg::*;
 #(
@@ -14,6 +15,8 @@ module mgb_corr_pending
     parameter type cmd_req_t = mgb_cmd_req_t,
     parameter type cmd_rsp_t = mgb_cmd_rsp_t,
     parameter type loop_cmd_t = mgb_loop_cmd_t,
+    parameter type mode_req_t = mgb_mode_req_t,
+    parameter type mode_rsp_t = mgb_mode_rsp_t,
     localparam int unsigned NumChannels = Cfg.NumChannels,
     localparam int unsigned NumCommits = Cfg.NumCommits,
     localparam int unsigned CommandWidth = CarrierRateWidth + CodeRateWidth
@@ -34,6 +37,11 @@ module mgb_corr_pending
     output cmd_rsp_t    cmd_rsp_o,
     input  logic        loop_cmd_valid_i,
     input  loop_cmd_t   loop_cmd_i,
+    input  logic        mode_req_valid_i,
+    output logic        mode_req_ready_o,
+    input  mode_req_t   mode_req_i,
+    output logic        mode_rsp_valid_o,
+    output mode_rsp_t   mode_rsp_o,
 
     // Channel state kept by the scheduler
     input logic [BlockIndexWidth-1:0]                      block_index_i,
@@ -54,6 +62,10 @@ module mgb_corr_pending
     output logic          [BlockIndexWidth-1:0] snap_cmd_target_o,
     output logic          [GenerationWidth-1:0] snap_cmd_generation_o,
     output logic          [   CommandWidth-1:0] snap_cmd_rates_o,
+    output logic                                snap_cmd_align_o,
+    output logic          [  IntCountWidth-1:0] snap_cmd_int_count_o,
+    output logic                                snap_mode_pending_o,
+    output logic                                snap_mode_hw_o,
     output logic                                snap_commit_hit_o,
     output logic                                snap_commit_start_o,
     output logic          [BlockIndexWidth-1:0] snap_commit_target_o,
@@ -65,6 +77,8 @@ module mgb_corr_pending
     output logic [ NumChannels-1:0] commit_due_mask_o,
     output logic [ NumChannels-1:0] cmd_pending_o,
     output logic [ NumChannels-1:0] cmd_host_o,
+    output logic [ NumChannels-1:0] mode_pending_o,
+    output logic [ NumChannels-1:0] mode_hw_o,
     output logic [  NumCommits-1:0] commit_used_o,
     output logic                    loop_clear_valid_o,
     output logic [ChannelWidth-1:0] loop_clear_channel_o,
@@ -75,6 +89,7 @@ module mgb_corr_pending
 );
 
   localparam int unsigned CommitIndexWidth = (NumCommits > 1) ? $clog2(NumCommits) : 1;
+  localparam int unsigned TargetWidth = BlockIndexWidth + 1 + IntCountWidth;
 
   typedef logic [BlockIndexWidth-1:0] block_index_t;
   typedef logic [ChannelWidth-1:0] channel_t;
@@ -107,15 +122,24 @@ module mgb_corr_pending
   logic [CommitIndexWidth-1:0] snap_commit_index_q;
   commit_entry_t snap_commit_q;
 
-  // Pending commands
+  // Target block of a host command, or the realignment of a loop command
+  typedef struct packed {
+    logic                     align;
+    logic [IntCountWidth-1:0] int_count;
+    block_index_t             block;
+  } target_t;
+
+  // Pending commands. The flags stay in flops because the status and the
+  // restart read all channels at once. The generations stay in flops because
+  // both 64 x 64 register files are full.
   logic [NumChannels-1:0] cmd_pending_q;
   logic [NumChannels-1:0] cmd_next_q;
   logic [NumChannels-1:0] cmd_loop_q;
-  block_index_t [NumChannels-1:0] cmd_target_q;
   generation_t [NumChannels-1:0] cmd_generation_q;
   logic loop_valid_q;
   loop_cmd_t loop_q;
   logic loop_current;
+  logic loop_write;
   logic cmd_fire;
   logic cmd_refused;
   logic cmd_write;
@@ -123,7 +147,7 @@ module mgb_corr_pending
   logic [CommandWidth-1:0] cmd_write_data;
   logic cmd_write_next;
   logic cmd_write_loop;
-  block_index_t cmd_write_target;
+  target_t cmd_write_target;
   generation_t cmd_write_generation;
   logic cmd_rsp_valid_q;
   cmd_rsp_t cmd_rsp_q;
@@ -132,11 +156,22 @@ module mgb_corr_pending
   logic snap_cmd_pending_q;
   logic snap_cmd_next_q;
   logic snap_cmd_loop_q;
-  block_index_t snap_cmd_target_q;
   generation_t snap_cmd_generation_q;
   logic [CommandWidth-1:0] command_rdata;
+  logic [TargetWidth-1:0] target_rdata;
   logic rates_capture_q;
   logic [CommandWidth-1:0] rates_q;
+  target_t target_q;
+
+  // Pending loop-mode changes
+  logic [NumChannels-1:0] mode_pending_q;
+  logic [NumChannels-1:0] mode_hw_q;
+  logic mode_fire;
+  logic mode_refused;
+  logic mode_rsp_valid_q;
+  mode_rsp_t mode_rsp_q;
+  logic snap_mode_pending_q;
+  logic snap_mode_hw_q;
 
   // Entry lookups
   always_comb begin
@@ -253,8 +288,12 @@ module mgb_corr_pending
     end
   end
 
+  // Every returned command releases the interlock, current or stale. A
+  // current command for a channel that has been disabled since its dump is
+  // dropped, so no rate waits in the slot of a stopped channel.
   assign loop_current = loop_valid_q && (loop_q.generation == generation_i[loop_q.channel]);
-  assign loop_clear_valid_o = loop_current;
+  assign loop_write = loop_current && loop_q.has_command && enable_i[loop_q.channel];
+  assign loop_clear_valid_o = loop_valid_q;
   assign loop_clear_channel_o = loop_q.channel;
 
   assign cmd_req_ready_o = !loop_valid_q && !restart_i;
@@ -263,13 +302,15 @@ module mgb_corr_pending
       loop_mode_i[cmd_req_i.channel];
 
   always_comb begin
+    cmd_write_target = '0;
     if (loop_valid_q) begin
-      cmd_write = loop_current && loop_q.has_command;
+      cmd_write = loop_write;
       cmd_write_channel = loop_q.channel;
       cmd_write_data = {loop_q.code_rate, loop_q.carrier_rate};
       cmd_write_next = 1'b1;
       cmd_write_loop = 1'b1;
-      cmd_write_target = '0;
+      cmd_write_target.align = loop_q.align;
+      cmd_write_target.int_count = loop_q.int_count;
       cmd_write_generation = loop_q.generation;
     end else begin
       cmd_write = cmd_fire && !cmd_refused;
@@ -277,7 +318,7 @@ module mgb_corr_pending
       cmd_write_data = {cmd_req_i.code_rate, cmd_req_i.carrier_rate};
       cmd_write_next = cmd_req_i.next_visit;
       cmd_write_loop = 1'b0;
-      cmd_write_target = cmd_req_i.target;
+      cmd_write_target.block = cmd_req_i.target;
       cmd_write_generation = generation_i[cmd_req_i.channel];
     end
   end
@@ -303,7 +344,7 @@ module mgb_corr_pending
   assign stale_event_valid_o = stale_event_valid_q;
   assign stale_event_channel_o = stale_event_channel_q;
 
-  // Command rates
+  // Command rates and targets, read together at the consuming read
   mgb_ram_1r1w #(
       .Words(64),
       .Width(CommandWidth)
@@ -318,6 +359,20 @@ module mgb_corr_pending
       .wdata_i(cmd_write_data)
   );
 
+  mgb_ram_1r1w #(
+      .Words(64),
+      .Width(TargetWidth)
+  ) u_target_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (consume_i),
+      .raddr_i(channel_i),
+      .rdata_o(target_rdata),
+      .we_i   (cmd_write),
+      .waddr_i(cmd_write_channel),
+      .wdata_i(cmd_write_target)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rates_capture_q <= 1'b0;
@@ -328,7 +383,8 @@ module mgb_corr_pending
 
   always_ff @(posedge clk_i) begin
     if (rates_capture_q) begin
-      rates_q <= command_rdata;
+      rates_q  <= command_rdata;
+      target_q <= target_t'(target_rdata);
     end
   end
 
@@ -338,7 +394,6 @@ module mgb_corr_pending
       cmd_pending_q <= '0;
       cmd_next_q <= '0;
       cmd_loop_q <= '0;
-      cmd_target_q <= '0;
       cmd_generation_q <= '0;
     end else begin
       if (consume_i) begin
@@ -351,7 +406,6 @@ module mgb_corr_pending
         cmd_pending_q[cmd_write_channel] <= 1'b1;
         cmd_next_q[cmd_write_channel] <= cmd_write_next;
         cmd_loop_q[cmd_write_channel] <= cmd_write_loop;
-        cmd_target_q[cmd_write_channel] <= cmd_write_target;
         cmd_generation_q[cmd_write_channel] <= cmd_write_generation;
       end
       if (restart_i) begin
@@ -366,25 +420,66 @@ module mgb_corr_pending
       snap_cmd_pending_q <= 1'b0;
       snap_cmd_next_q <= 1'b0;
       snap_cmd_loop_q <= 1'b0;
-      snap_cmd_target_q <= '0;
       snap_cmd_generation_q <= '0;
       snap_commit_hit_q <= 1'b0;
       snap_commit_index_q <= '0;
+      snap_mode_pending_q <= 1'b0;
+      snap_mode_hw_q <= 1'b0;
     end else if (consume_i) begin
       snap_cmd_pending_q <= cmd_pending_q[channel_i];
       snap_cmd_next_q <= cmd_next_q[channel_i];
       snap_cmd_loop_q <= cmd_loop_q[channel_i];
-      snap_cmd_target_q <= cmd_target_q[channel_i];
       snap_cmd_generation_q <= cmd_generation_q[channel_i];
       snap_commit_hit_q <= |commit_hit;
       snap_commit_index_q <= commit_hit_index;
+      snap_mode_pending_q <= mode_pending_q[channel_i];
+      snap_mode_hw_q <= mode_hw_q[channel_i];
     end
   end
+
+  // Loop-mode changes, held off the host while a preload owns them like commits
+  assign mode_req_ready_o = !hold_i;
+  assign mode_fire = mode_req_valid_i && mode_req_ready_o;
+  assign mode_refused = (32'(mode_req_i.channel) >= NumChannels) || !enable_i[mode_req_i.channel] ||
+      mode_pending_q[mode_req_i.channel];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_pending_q <= '0;
+      mode_hw_q <= '0;
+      mode_rsp_valid_q <= 1'b0;
+      mode_rsp_q <= '0;
+    end else begin
+      mode_rsp_valid_q <= mode_fire;
+      if (mode_fire) begin
+        mode_rsp_q.status <= mode_refused ? RspRefused : RspOk;
+        if (!mode_refused) begin
+          mode_pending_q[mode_req_i.channel] <= 1'b1;
+          mode_hw_q[mode_req_i.channel] <= mode_req_i.hw_loop;
+        end
+      end
+      if (consume_i) begin
+        mode_pending_q[channel_i] <= 1'b0;
+      end
+      if (restart_i) begin
+        mode_pending_q <= '0;
+      end
+    end
+  end
+
+  assign mode_rsp_valid_o = mode_rsp_valid_q;
+  assign mode_rsp_o = mode_rsp_q;
+  assign mode_pending_o = mode_pending_q;
+  assign mode_hw_o = mode_hw_q;
+  assign snap_mode_pending_o = snap_mode_pending_q;
+  assign snap_mode_hw_o = snap_mode_hw_q;
 
   assign snap_cmd_pending_o = snap_cmd_pending_q;
   assign snap_cmd_next_o = snap_cmd_next_q;
   assign snap_cmd_loop_o = snap_cmd_loop_q;
-  assign snap_cmd_target_o = snap_cmd_target_q;
+  assign snap_cmd_target_o = target_q.block;
+  assign snap_cmd_align_o = target_q.align;
+  assign snap_cmd_int_count_o = target_q.int_count;
   assign snap_cmd_generation_o = snap_cmd_generation_q;
   assign snap_cmd_rates_o = rates_q;
   assign snap_commit_hit_o = snap_commit_hit_q;
@@ -405,6 +500,17 @@ module mgb_corr_pending
   // The consumed entry belongs to the channel that was read
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    consume_commit_i |-> snap_commit_hit_q && snap_commit_q.channel == channel_i);
+
+  // Mode requests are answered one cycle after they are taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_fire |=> mode_rsp_valid_o);
+
+  // A mode change is pending only for a channel that was enabled when it was taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mode_fire && !mode_refused |-> enable_i[mode_req_i.channel]);
+
+  // Host commands carry no realignment
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_write && !loop_valid_q |-> !cmd_write_target.align);
 `endif
 
 endmodule

@@ -1,10 +1,11 @@
 // Correlator scheduler
 //
 // We take tagged blocks in order and visit every enabled channel, or channel
-// with a due commit, in increasing channel order. For each visit the preload
-// reads the configuration, the four context words and the pending command,
-// applies commits and commands, sends the code generator its load and fills
-// one of two visit slots, all while the previous visit streams.
+// with a due commit or a pending loop-mode change, in increasing channel
+// order. For each visit the preload reads the configuration, the four context
+// words and the pending command, applies commits, mode changes and commands,
+// sends the code generator its load and fills one of two visit slots, all
+// while the previous visit streams.
 module mgb_corr_sched
   import mgb_pkg::*;
 #(
@@ -16,6 +17,8 @@ module mgb_corr_sched
     parameter type cmd_req_t = mgb_cmd_req_t,
     parameter type cmd_rsp_t = mgb_cmd_rsp_t,
     parameter type loop_cmd_t = mgb_loop_cmd_t,
+    parameter type mode_req_t = mgb_mode_req_t,
+    parameter type mode_rsp_t = mgb_mode_rsp_t,
     localparam int unsigned NumChannels = Cfg.NumChannels,
     localparam int unsigned NumCommits = Cfg.NumCommits
 ) (
@@ -44,9 +47,14 @@ module mgb_corr_sched
     output logic        cmd_rsp_valid_o,
     output cmd_rsp_t    cmd_rsp_o,
 
-    // Loop engine
-    input logic      loop_cmd_valid_i,
-    input loop_cmd_t loop_cmd_i,
+    // Loop engine and loop-mode changes
+    input  logic      loop_cmd_valid_i,
+    input  loop_cmd_t loop_cmd_i,
+    input  logic      mode_req_valid_i,
+    output logic      mode_req_ready_o,
+    input  mode_req_t mode_req_i,
+    output logic      mode_rsp_valid_o,
+    output mode_rsp_t mode_rsp_o,
 
     // Control and status
     input  logic                                                    stop_i,
@@ -57,6 +65,7 @@ module mgb_corr_sched
     output logic             [NumChannels-1:0]                      chan_error_o,
     output logic             [ NumCommits-1:0]                      commit_used_o,
     output logic             [NumChannels-1:0][GenerationWidth-1:0] generation_o,
+    output logic             [NumChannels-1:0]                      loop_mode_o,
 
     // Visit slots
     output mgb_corr_visit_t [    VisitSlots-1:0] slot_o,
@@ -83,6 +92,8 @@ module mgb_corr_sched
     output logic [    NumChannels-1:0] restart_stopped_o,
     output logic [    NumChannels-1:0] restart_commits_o,
     output logic [    NumChannels-1:0] restart_commands_o,
+    output logic [    NumChannels-1:0] restart_modes_o,
+    output logic [    NumChannels-1:0] restart_mode_hw_o,
     output logic                       restart_epoch_o,
     input  logic                       events_busy_i,
     input  logic                       visit_end_busy_i
@@ -117,18 +128,6 @@ module mgb_corr_sched
     StRestartApply,
     StRestartWait
   } state_e;
-
-  // Find-first-set over a channel mask
-  function automatic logic [ChannelWidth:0] first_set(input logic [NumChannels-1:0] mask);
-    logic [ChannelWidth:0] result;
-    result = '0;
-    for (int c = NumChannels - 1; c >= 0; c--) begin
-      if (mask[c]) begin
-        result = {1'b1, ChannelWidth'(c)};
-      end
-    end
-    return result;
-  endfunction
 
   function automatic logic [NumChannels-1:0] mask_above(input channel_t channel);
     logic [NumChannels-1:0] result;
@@ -176,6 +175,8 @@ module mgb_corr_sched
   logic [NumChannels-1:0] commit_due_mask;
   logic [NumChannels-1:0] cmd_pending;
   logic [NumChannels-1:0] cmd_host;
+  logic [NumChannels-1:0] mode_pending;
+  logic [NumChannels-1:0] mode_hw;
   logic loop_clear_valid;
   logic [ChannelWidth-1:0] loop_clear_channel;
   logic commit_hold;
@@ -212,6 +213,11 @@ module mgb_corr_sched
   block_index_t snap_cmd_target_q;
   generation_t snap_cmd_generation_q;
   logic [CommandWidth-1:0] command_q;
+  logic snap_cmd_align_q;
+  logic [IntCountWidth-1:0] snap_cmd_int_count_q;
+  logic snap_mode_pending_q;
+  logic snap_mode_hw_q;
+  logic snap_loop_mode_q;
   logic snap_commit_hit_q;
   logic snap_commit_start_q;
   block_index_t snap_commit_target_q;
@@ -228,12 +234,19 @@ module mgb_corr_sched
   logic cmd_stale_q;
   logic cmd_cancel_q;
   logic cmd_restore_q;
+  logic cmd_align_q;
+  logic mode_apply_q;
+  logic new_mode_q;
+  generation_t new_generation_q;
+  logic loop_init_q;
 
   // Restart
   logic restart_valid_q;
   logic [NumChannels-1:0] restart_stopped_q;
   logic [NumChannels-1:0] restart_commits_q;
   logic [NumChannels-1:0] restart_commands_q;
+  logic [NumChannels-1:0] restart_modes_q;
+  logic [NumChannels-1:0] restart_mode_hw_q;
 
   // Handshakes
   logic block_fire;
@@ -241,12 +254,13 @@ module mgb_corr_sched
   logic consume;
   logic consume_commit;
   logic apply_commit_update;
+  logic apply_channel_update;
   logic in_preload;
 
   assign block_index = tag_q.blk.block;
   assign channel_context = mgb_chan_ctx_t'(context_q);
 
-  assign pick_first = first_set(pick_mask_q);
+  assign pick_first = first_set(MaxChannels'(pick_mask_q));
 
   // Scheduler state
   assign block_ready_o = (state_q == StIdle) && !stop_i;
@@ -261,6 +275,7 @@ module mgb_corr_sched
   assign consume_commit = (state_q == StApply1) && snap_commit_hit_q &&
       (snap_commit_target_q <= block_index);
   assign apply_commit_update = (state_q == StApply2) && commit_apply_q;
+  assign apply_channel_update = (state_q == StApply2) && (commit_apply_q || mode_apply_q);
 
   always_comb begin
     state_d = state_q;
@@ -294,8 +309,10 @@ module mgb_corr_sched
           state_d = visit_q.block_last ? StIdle : StWait;
         end
       end
+      // Outstanding loop commands are waited for, so none can release the
+      // interlock of a channel that a later commit restarts.
       StRestartDrain: begin
-        if (slot_valid_q == '0 && !visit_end_busy_i) begin
+        if (slot_valid_q == '0 && !visit_end_busy_i && loop_out_q == '0) begin
           state_d = StRestartApply;
         end
       end
@@ -319,7 +336,7 @@ module mgb_corr_sched
       pick_mask_q <= '0;
     end else begin
       state_q <= state_d;
-      visit_mask_q <= enable_q | commit_due_mask;
+      visit_mask_q <= enable_q | commit_due_mask | mode_pending;
       if (block_fire) begin
         tag_q <= block_i;
       end
@@ -403,9 +420,11 @@ module mgb_corr_sched
     if (!rst_ni) begin
       snap_enable_q <= 1'b0;
       snap_generation_q <= '0;
+      snap_loop_mode_q <= 1'b0;
     end else if (consume) begin
       snap_enable_q <= enable_q[channel_q];
       snap_generation_q <= generation_q[channel_q];
+      snap_loop_mode_q <= loop_mode_q[channel_q];
     end
   end
 
@@ -435,6 +454,11 @@ module mgb_corr_sched
       cmd_stale_q <= 1'b0;
       cmd_cancel_q <= 1'b0;
       cmd_restore_q <= 1'b0;
+      cmd_align_q <= 1'b0;
+      mode_apply_q <= 1'b0;
+      new_mode_q <= 1'b0;
+      new_generation_q <= '0;
+      loop_init_q <= 1'b0;
     end else if (state_q == StApply1) begin
       commit_apply_q <= commit_now;
       commit_late_q <= commit_here && !commit_now;
@@ -445,6 +469,14 @@ module mgb_corr_sched
       cmd_host_q <= !snap_cmd_loop_q;
       cmd_late_q <= !snap_cmd_loop_q && !snap_cmd_next_q && (snap_cmd_target_q < block_index);
       cmd_restore_q <= !commit_now && cmd_live && !(stream_now && cmd_due);
+      cmd_align_q <= snap_cmd_loop_q && snap_cmd_align_q;
+      // A mode change pending at a commit's visit applies after the commit
+      mode_apply_q <= snap_mode_pending_q;
+      new_mode_q <= snap_mode_pending_q ? snap_mode_hw_q :
+          commit_now ? snap_commit_cfg_q.loop_mode : snap_loop_mode_q;
+      new_generation_q <= snap_generation_q + generation_t'(commit_now) +
+          generation_t'(snap_mode_pending_q);
+      loop_init_q <= commit_now || (snap_mode_pending_q && snap_mode_hw_q);
     end
   end
 
@@ -511,6 +543,15 @@ module mgb_corr_sched
         };
         visit_q.truncated_period_index <= channel_context.period_index;
         visit_q.truncated_generation <= snap_generation_q;
+        visit_q.truncated_loop_mode <= snap_loop_mode_q;
+        visit_q.truncated_profile <= cfg_q.loop_profile;
+        visit_q.truncated_int_periods <= cfg_q.int_periods;
+        visit_q.truncated_carrier_rate <= channel_context.carrier_rate;
+        visit_q.truncated_code_rate <= channel_context.code.code_rate;
+        visit_q.loop_mode <= new_mode_q;
+        visit_q.loop_init <= loop_init_q;
+        visit_q.mode_changed <= mode_apply_q;
+        visit_q.generation <= new_generation_q;
         visit_q.commit_applied <= commit_apply_q;
         visit_q.commit_start <= snap_commit_start_q;
         visit_q.commit_late <= commit_late_q;
@@ -519,8 +560,7 @@ module mgb_corr_sched
         visit_q.command_late <= cmd_apply_q && cmd_late_q;
         visit_q.command_stale <= cmd_stale_q;
         if (commit_apply_q) begin
-          visit_q.loop_mode <= snap_commit_cfg_q.loop_mode;
-          visit_q.generation <= snap_generation_q + 1'b1;
+          visit_q.loop_profile <= snap_commit_cfg_q.loop_profile;
           visit_q.carrier_phase <= snap_commit_track_q.carrier_phase;
           visit_q.carrier_rate <= snap_commit_track_q.carrier_rate;
           visit_q.code_rate <= snap_commit_track_q.code_rate;
@@ -540,13 +580,13 @@ module mgb_corr_sched
           load_q.ctx.lfsr2_count <= snap_commit_track_q.lfsr2_count;
           load_q.fresh <= 1'b1;
         end else begin
-          visit_q.loop_mode <= cfg_q.loop_mode;
-          visit_q.generation <= snap_generation_q;
+          visit_q.loop_profile <= cfg_q.loop_profile;
           visit_q.carrier_phase <= channel_context.carrier_phase;
           visit_q.carrier_rate <= context_carrier_rate;
           visit_q.code_rate <= context_code_rate;
           visit_q.int_periods <= cfg_q.int_periods;
-          visit_q.int_count <= channel_context.int_count;
+          visit_q.int_count <= (cmd_apply_q && cmd_align_q) ? snap_cmd_int_count_q :
+              channel_context.int_count;
           visit_q.period_index <= channel_context.period_index;
           visit_q.accumulating <= channel_context.accumulating;
           visit_q.int_invalid <= channel_context.int_invalid;
@@ -623,7 +663,9 @@ module mgb_corr_sched
       .commit_rsp_t(commit_rsp_t),
       .cmd_req_t   (cmd_req_t),
       .cmd_rsp_t   (cmd_rsp_t),
-      .loop_cmd_t  (loop_cmd_t)
+      .loop_cmd_t  (loop_cmd_t),
+      .mode_req_t  (mode_req_t),
+      .mode_rsp_t  (mode_rsp_t)
   ) u_pending (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -639,6 +681,11 @@ module mgb_corr_sched
       .cmd_rsp_o             (cmd_rsp_o),
       .loop_cmd_valid_i      (loop_cmd_valid_i),
       .loop_cmd_i            (loop_cmd_i),
+      .mode_req_valid_i      (mode_req_valid_i),
+      .mode_req_ready_o      (mode_req_ready_o),
+      .mode_req_i            (mode_req_i),
+      .mode_rsp_valid_o      (mode_rsp_valid_o),
+      .mode_rsp_o            (mode_rsp_o),
       .block_index_i         (block_index),
       .enable_i              (enable_q),
       .loop_mode_i           (loop_mode_q),
@@ -655,6 +702,10 @@ module mgb_corr_sched
       .snap_cmd_target_o     (snap_cmd_target_q),
       .snap_cmd_generation_o (snap_cmd_generation_q),
       .snap_cmd_rates_o      (command_q),
+      .snap_cmd_align_o      (snap_cmd_align_q),
+      .snap_cmd_int_count_o  (snap_cmd_int_count_q),
+      .snap_mode_pending_o   (snap_mode_pending_q),
+      .snap_mode_hw_o        (snap_mode_hw_q),
       .snap_commit_hit_o     (snap_commit_hit_q),
       .snap_commit_start_o   (snap_commit_start_q),
       .snap_commit_target_o  (snap_commit_target_q),
@@ -664,6 +715,8 @@ module mgb_corr_sched
       .commit_due_mask_o     (commit_due_mask),
       .cmd_pending_o         (cmd_pending),
       .cmd_host_o            (cmd_host),
+      .mode_pending_o        (mode_pending),
+      .mode_hw_o             (mode_hw),
       .commit_used_o         (commit_used_o),
       .loop_clear_valid_o    (loop_clear_valid),
       .loop_clear_channel_o  (loop_clear_channel),
@@ -688,8 +741,10 @@ module mgb_corr_sched
       error_q <= error_q & ~chan_error_clear_i;
       if (apply_commit_update) begin
         enable_q[channel_q] <= snap_commit_start_q;
-        loop_mode_q[channel_q] <= snap_commit_cfg_q.loop_mode;
-        generation_q[channel_q] <= snap_generation_q + 1'b1;
+      end
+      if (apply_channel_update) begin
+        loop_mode_q[channel_q]  <= new_mode_q;
+        generation_q[channel_q] <= new_generation_q;
       end
       if (error_set_valid_i) begin
         enable_q[error_set_channel_i] <= 1'b0;
@@ -709,8 +764,7 @@ module mgb_corr_sched
       end
       if (state_q == StRestartApply) begin
         enable_q <= '0;
-        error_q <= (error_q & ~chan_error_clear_i) | enable_q;
-        loop_out_q <= '0;
+        error_q  <= (error_q & ~chan_error_clear_i) | enable_q;
       end
     end
   end
@@ -742,12 +796,16 @@ module mgb_corr_sched
       restart_stopped_q <= '0;
       restart_commits_q <= '0;
       restart_commands_q <= '0;
+      restart_modes_q <= '0;
+      restart_mode_hw_q <= '0;
     end else begin
       restart_valid_q <= (state_q == StRestartApply);
       if (state_q == StRestartApply) begin
         restart_stopped_q  <= enable_q;
         restart_commits_q  <= commit_mask;
         restart_commands_q <= cmd_host;
+        restart_modes_q    <= mode_pending;
+        restart_mode_hw_q  <= mode_hw;
       end
     end
   end
@@ -756,10 +814,13 @@ module mgb_corr_sched
   assign restart_stopped_o = restart_stopped_q;
   assign restart_commits_o = restart_commits_q;
   assign restart_commands_o = restart_commands_q;
+  assign restart_modes_o = restart_modes_q;
+  assign restart_mode_hw_o = restart_mode_hw_q;
 
   // Status
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
+      chan_status_o[c].hw_loop = loop_mode_q[c];
       chan_status_o[c].enabled = enable_q[c];
       chan_status_o[c].error = error_q[c];
       chan_status_o[c].commit_pending = commit_mask[c];
@@ -771,6 +832,7 @@ module mgb_corr_sched
   assign chan_enable_o = enable_q;
   assign chan_error_o = error_q;
   assign generation_o = generation_q;
+  assign loop_mode_o = loop_mode_q;
   assign idle_o = (state_q == StIdle) && (slot_valid_q == '0);
 
 `ifndef SYNTHESIS
@@ -824,6 +886,15 @@ module mgb_corr_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    block_fire && order_seen_q && block_i.blk.kind != BlockRestart
                    |-> block_i.blk.block == order_last_q + 1'b1);
+
+  // A realignment from the loop engine keeps int_count inside the integration
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == StApply2 && cmd_apply_q && cmd_align_q && !commit_apply_q
+                   |-> snap_cmd_int_count_q != '0 && snap_cmd_int_count_q <= cfg_q.int_periods);
+
+  // A loop-init item goes with every applied commit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_fire && visit_q.commit_applied |-> visit_q.loop_init);
 
   // Lane steps are the multiples of the visit's carrier rate
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_step_check

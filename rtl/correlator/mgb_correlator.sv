@@ -3,7 +3,8 @@
 // The scheduler preloads each visit into one of two slots while the previous
 // visit streams, the datapath runs the slot's 64 groups through the carrier
 // wipe-off, tap sums and accumulators, and the visit end stores the context
-// and emits the records. Visits of one block follow each other back to back.
+// and emits the records and loop-init items to the loop engine through a short
+// buffer. Visits of one block follow each other back to back.
 module mgb_correlator
   import mgb_pkg::*;
 #(
@@ -19,9 +20,13 @@ module mgb_correlator
     parameter type cmd_req_t = mgb_cmd_req_t,
     parameter type cmd_rsp_t = mgb_cmd_rsp_t,
     parameter type loop_cmd_t = mgb_loop_cmd_t,
-    parameter type rec_item_t = mgb_rec_item_t,
+    parameter type mode_req_t = mgb_mode_req_t,
+    parameter type mode_rsp_t = mgb_mode_rsp_t,
+    parameter type loop_item_t = mgb_loop_item_t,
     localparam int unsigned NumChannels = Cfg.NumChannels,
-    localparam int unsigned NumCommits = Cfg.NumCommits
+    localparam int unsigned NumCommits = Cfg.NumCommits,
+    localparam int unsigned ItemBufferDepth = 4,
+    localparam int unsigned ItemBufferLevelWidth = $clog2(ItemBufferDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -62,6 +67,11 @@ module mgb_correlator
     input  cmd_req_t                               cmd_req_i,
     output logic                                   cmd_rsp_valid_o,
     output cmd_rsp_t                               cmd_rsp_o,
+    input  logic                                   mode_req_valid_i,
+    output logic                                   mode_req_ready_o,
+    input  mode_req_t                              mode_req_i,
+    output logic                                   mode_rsp_valid_o,
+    output mode_rsp_t                              mode_rsp_o,
     input  logic                                   stop_i,
     output logic                                   stopped_o,
     output logic                                   busy_o,
@@ -74,9 +84,10 @@ module mgb_correlator
     output logic                                   chan_error_irq_o,
     output logic                                   block_lost_o,
 
-    // Records
-    output logic      rec_valid_o,
-    output rec_item_t rec_o,
+    // Records and loop-init items to the loop engine
+    output logic       item_valid_o,
+    input  logic       item_ready_i,
+    output loop_item_t item_o,
 
     // Loop engine
     input logic      loop_cmd_valid_i,
@@ -90,6 +101,7 @@ module mgb_correlator
   logic slot_free_valid;
   logic [VisitSlotWidth-1:0] slot_free_index;
   logic [NumChannels-1:0][GenerationWidth-1:0] generation;
+  logic [NumChannels-1:0] loop_mode;
 
   logic store_valid;
   logic [RingAddrWidth-1:0] store_addr;
@@ -108,10 +120,16 @@ module mgb_correlator
   logic [NumChannels-1:0] restart_stopped;
   logic [NumChannels-1:0] restart_commits;
   logic [NumChannels-1:0] restart_commands;
+  logic [NumChannels-1:0] restart_modes;
+  logic [NumChannels-1:0] restart_mode_hw;
   logic restart_epoch;
   logic events_busy;
   logic visit_end_busy;
   logic sched_idle;
+  logic emit_valid;
+  loop_item_t emit_item;
+  logic buffer_ready;
+  logic [ItemBufferLevelWidth-1:0] buffer_level;
 
   mgb_corr_sched #(
       .Cfg         (Cfg),
@@ -121,7 +139,9 @@ module mgb_correlator
       .commit_rsp_t(commit_rsp_t),
       .cmd_req_t   (cmd_req_t),
       .cmd_rsp_t   (cmd_rsp_t),
-      .loop_cmd_t  (loop_cmd_t)
+      .loop_cmd_t  (loop_cmd_t),
+      .mode_req_t  (mode_req_t),
+      .mode_rsp_t  (mode_rsp_t)
   ) u_sched (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -143,6 +163,11 @@ module mgb_correlator
       .cmd_rsp_o             (cmd_rsp_o),
       .loop_cmd_valid_i      (loop_cmd_valid_i),
       .loop_cmd_i            (loop_cmd_i),
+      .mode_req_valid_i      (mode_req_valid_i),
+      .mode_req_ready_o      (mode_req_ready_o),
+      .mode_req_i            (mode_req_i),
+      .mode_rsp_valid_o      (mode_rsp_valid_o),
+      .mode_rsp_o            (mode_rsp_o),
       .stop_i                (stop_i),
       .idle_o                (sched_idle),
       .chan_error_clear_i    (chan_error_clear_i),
@@ -151,6 +176,7 @@ module mgb_correlator
       .chan_error_o          (chan_error_o),
       .commit_used_o         (commit_used_o),
       .generation_o          (generation),
+      .loop_mode_o           (loop_mode),
       .slot_o                (slot),
       .slot_valid_o          (slot_valid),
       .slot_free_valid_i     (slot_free_valid),
@@ -171,6 +197,8 @@ module mgb_correlator
       .restart_stopped_o     (restart_stopped),
       .restart_commits_o     (restart_commits),
       .restart_commands_o    (restart_commands),
+      .restart_modes_o       (restart_modes),
+      .restart_mode_hw_o     (restart_mode_hw),
       .restart_epoch_o       (restart_epoch),
       .events_busy_i         (events_busy),
       .visit_end_busy_i      (visit_end_busy)
@@ -204,7 +232,7 @@ module mgb_correlator
   mgb_corr_dump #(
       .Cfg       (Cfg),
       .code_ctx_t(code_ctx_t),
-      .rec_item_t(rec_item_t)
+      .item_t    (loop_item_t)
   ) u_dump (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -217,6 +245,7 @@ module mgb_correlator
       .cg_store_i            (cg_store_i),
       .stop_i                (stop_i),
       .generation_i          (generation),
+      .loop_mode_i           (loop_mode),
       .cancel_event_valid_i  (cancel_event_valid),
       .cancel_event_channel_i(cancel_event_channel),
       .stale_event_valid_i   (stale_event_valid),
@@ -226,11 +255,13 @@ module mgb_correlator
       .restart_stopped_i     (restart_stopped),
       .restart_commits_i     (restart_commits),
       .restart_commands_i    (restart_commands),
+      .restart_modes_i       (restart_modes),
+      .restart_mode_hw_i     (restart_mode_hw),
       .restart_epoch_i       (restart_epoch),
       .events_busy_o         (events_busy),
       .busy_o                (visit_end_busy),
-      .rec_valid_o           (rec_valid_o),
-      .rec_o                 (rec_o),
+      .item_valid_o          (emit_valid),
+      .item_o                (emit_item),
       .slot_free_valid_o     (slot_free_valid),
       .slot_free_index_o     (slot_free_index),
       .store_valid_o         (store_valid),
@@ -245,8 +276,27 @@ module mgb_correlator
       .block_lost_o          (block_lost_o)
   );
 
-  assign busy_o = !sched_idle || visit_end_busy;
-  assign stopped_o = stop_i && sched_idle && !visit_end_busy;
+  // Item buffer toward the loop engine. Items leave the visit end at most one
+  // every four cycles and dumps at most one every 48, which the loop engine
+  // always keeps up with, so the buffer never fills (see the specification).
+  mgb_fifo #(
+      .data_t(loop_item_t),
+      .Depth (ItemBufferDepth)
+  ) u_item_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (emit_valid),
+      .in_ready_o (buffer_ready),
+      .in_data_i  (emit_item),
+      .out_valid_o(item_valid_o),
+      .out_ready_i(item_ready_i),
+      .out_data_o (item_o),
+      .level_o    (buffer_level)
+  );
+
+  assign busy_o = !sched_idle || visit_end_busy || emit_valid || (buffer_level != '0);
+  assign stopped_o = stop_i && sched_idle && !visit_end_busy && !emit_valid && (buffer_level == '0);
 
 `ifndef SYNTHESIS
   // Host handshakes hold until taken
@@ -271,8 +321,17 @@ module mgb_correlator
                    release_valid_o |-> held_slots_q != '0 ||
                    (block_valid_i && block_ready_o && block_i.blk.kind == BlockReady));
 
-  // At most one record per cycle is structural; no records once stopped
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_o |-> !rec_valid_o);
+  // No items once stopped
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_o |-> !item_valid_o);
+
+  // The item buffer never overflows
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_valid |-> buffer_ready);
+
+  // Item handshake holds until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   item_valid_o && !item_ready_i |=> item_valid_o && $stable(
+      item_o
+  ));
 `endif
 
 endmodule

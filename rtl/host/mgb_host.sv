@@ -2,10 +2,11 @@
 //
 // The slave channels sit in mgb_host_axil, which hands us one write and one
 // read at a time. A write is decoded in its first cycle and applied in the
-// second; commits, commands, pulse settings and code-memory accesses then
-// wait for their unit before the B response. A read is decoded in its first
-// cycle and its data is selected in the second, so a read and a write taken
-// in the same cycle always see the register value from before the write.
+// second; commits, commands, loop-mode changes, pulse settings and
+// code-memory accesses then wait for their unit before the B response. A
+// read is decoded in its first cycle and its data is selected in the second,
+// so a read and a write taken in the same cycle always see the register
+// value from before the write.
 module mgb_host #(
     parameter mgb_pkg::mgb_cfg_t Cfg = mgb_pkg::MgbDefaultCfg,
     parameter type axil_req_t = mgb_pkg::mgb_axil_req_t,
@@ -15,7 +16,12 @@ module mgb_host #(
     parameter type cmd_req_t = mgb_pkg::mgb_cmd_req_t,
     parameter type cmd_rsp_t = mgb_pkg::mgb_cmd_rsp_t,
     parameter type cm_req_t = mgb_pkg::mgb_cm_host_req_t,
-    parameter type cm_rsp_t = mgb_pkg::mgb_cm_host_rsp_t
+    parameter type cm_rsp_t = mgb_pkg::mgb_cm_host_rsp_t,
+    parameter type mode_req_t = mgb_pkg::mgb_mode_req_t,
+    parameter type mode_rsp_t = mgb_pkg::mgb_mode_rsp_t,
+    parameter type profile_t = mgb_pkg::mgb_loop_profile_t,
+    parameter type acq_req_t = mgb_pkg::mgb_acq_reg_req_t,
+    parameter type acq_rsp_t = mgb_pkg::mgb_acq_reg_rsp_t
 ) (
     input  logic                                                      clk_i,
     // The assertions' disable iff reads rst_ni as a synchronous signal
@@ -34,6 +40,12 @@ module mgb_host #(
     output cmd_req_t                                                  cmd_req_o,
     input  logic                                                      cmd_rsp_valid_i,
     input  cmd_rsp_t                                                  cmd_rsp_i,
+    output logic                                                      mode_req_valid_o,
+    input  logic                                                      mode_req_ready_i,
+    output mode_req_t                                                 mode_req_o,
+    input  logic                                                      mode_rsp_valid_i,
+    input  mode_rsp_t                                                 mode_rsp_i,
+    output profile_t                  [     mgb_pkg::NumProfiles-1:0] profiles_o,
     output logic                                                      stop_o,
     input  logic                                                      stopped_i,
     input  logic                                                      corr_busy_i,
@@ -76,6 +88,13 @@ module mgb_host #(
     input  logic                                                      queue_drop_i,
     output logic                      [        mgb_pkg::NumRings-1:0] ring_drops_clear_o,
     input  logic                                                      rec_idle_i,
+    output logic                                                      acq_req_valid_o,
+    input  logic                                                      acq_req_ready_i,
+    output acq_req_t                                                  acq_req_o,
+    input  logic                                                      acq_rsp_valid_i,
+    input  acq_rsp_t                                                  acq_rsp_i,
+    input  logic                                                      acq_done_i,
+    input  logic                                                      acq_idle_i,
     output logic                      [                          3:0] irq_o
 );
 
@@ -136,8 +155,7 @@ module mgb_host #(
   end
 
   assign commit_invalid = stage_cfg.int_periods == '0 || stage_track_q.int_count == '0 ||
-      stage_track_q.int_count > stage_cfg.int_periods || |tap_out_of_range ||
-      stage_cfg.loop_mode;
+      stage_track_q.int_count > stage_cfg.int_periods || |tap_out_of_range;
 
   // AXI4-Lite channels
   logic wr_start;
@@ -202,16 +220,51 @@ module mgb_host #(
       .cm_rsp_i      (cm_rsp_i)
   );
 
+  // Acquisition register window
+  logic rd_acq_want;
+  logic wr_acq_want;
+  logic acq_read_done;
+  logic [31:0] acq_rdata;
+  logic [1:0] acq_read_resp;
+  logic acq_write_done;
+  logic [1:0] acq_write_resp;
+
+  mgb_host_acq #(
+      .reg_req_t(acq_req_t),
+      .reg_rsp_t(acq_rsp_t)
+  ) u_acq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_want_i    (rd_acq_want),
+      .read_addr_i    (AcqRegAddrWidth'(rd_addr[7:2])),
+      .read_done_o    (acq_read_done),
+      .read_data_o    (acq_rdata),
+      .read_resp_o    (acq_read_resp),
+      .write_want_i   (wr_acq_want),
+      .write_addr_i   (AcqRegAddrWidth'(wr_addr[7:2])),
+      .write_data_i   (wr_data),
+      .write_done_o   (acq_write_done),
+      .write_resp_o   (acq_write_resp),
+      .reg_req_valid_o(acq_req_valid_o),
+      .reg_req_ready_i(acq_req_ready_i),
+      .reg_req_o      (acq_req_o),
+      .reg_rsp_valid_i(acq_rsp_valid_i),
+      .reg_rsp_i      (acq_rsp_i)
+  );
+
   // Write path
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WrIdle,
     WrExec,
     WrCommit,
     WrCommitRsp,
     WrCmd,
     WrCmdRsp,
+    WrMode,
+    WrModeRsp,
     WrCodeMem,
-    WrPulse
+    WrPulse,
+    WrAcq
   } wr_state_e;
 
   wr_state_e wr_state_q;
@@ -248,7 +301,7 @@ module mgb_host #(
         TgtCommit: begin
           if (commit_invalid || 32'(wr_channel) >= NumChannels) wr_check = AxiSlvErr;
         end
-        TgtCmdIssue: begin
+        TgtCmdIssue, TgtLoopMode: begin
           if (32'(wr_channel) >= NumChannels) wr_check = AxiSlvErr;
         end
         TgtEpochCtrl: begin
@@ -278,12 +331,17 @@ module mgb_host #(
   logic cmd_valid_q;
   logic [ChannelWidth-1:0] cmd_channel_q;
   logic cmd_next_visit_q;
+  logic mode_valid_q;
+  logic [ChannelWidth-1:0] mode_channel_q;
+  logic mode_hw_loop_q;
   logic pulse_valid_q;
   logic commit_refused;
   logic cmd_refused;
+  logic mode_refused;
 
   assign commit_refused = commit_rsp_i.status == RspRefused;
   assign cmd_refused = cmd_rsp_i.status == RspRefused;
+  assign mode_refused = mode_rsp_i.status == RspRefused;
 
   always_comb begin
     wr_state_d = wr_state_q;
@@ -313,9 +371,17 @@ module mgb_host #(
               wr_done    = 1'b0;
               wr_state_d = WrCmd;
             end
+            TgtLoopMode: begin
+              wr_done    = 1'b0;
+              wr_state_d = WrMode;
+            end
             TgtCodeMem: begin
               wr_done    = 1'b0;
               wr_state_d = WrCodeMem;
+            end
+            TgtAcq: begin
+              wr_done    = 1'b0;
+              wr_state_d = WrAcq;
             end
             TgtPulseCtrl: begin
               if (pulse_ready_i) begin
@@ -347,6 +413,15 @@ module mgb_host #(
           wr_state_d = WrCmdRsp;
         end
       end
+      WrMode, WrModeRsp: begin
+        if (mode_rsp_valid_i && (wr_state_q == WrModeRsp || mode_req_ready_i)) begin
+          wr_done    = 1'b1;
+          wr_resp    = mode_refused ? AxiSlvErr : AxiOkay;
+          wr_state_d = WrIdle;
+        end else if (wr_state_q == WrMode && mode_req_ready_i) begin
+          wr_state_d = WrModeRsp;
+        end
+      end
       WrCodeMem: begin
         if (cm_rsp_write) begin
           wr_done    = 1'b1;
@@ -359,11 +434,19 @@ module mgb_host #(
           wr_state_d = WrIdle;
         end
       end
+      WrAcq: begin
+        if (acq_write_done) begin
+          wr_done    = 1'b1;
+          wr_resp    = acq_write_resp;
+          wr_state_d = WrIdle;
+        end
+      end
       default: wr_state_d = WrIdle;
     endcase
   end
 
-  assign wr_cm_want = wr_state_q == WrCodeMem;
+  assign wr_cm_want  = wr_state_q == WrCodeMem;
+  assign wr_acq_want = wr_state_q == WrAcq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,6 +460,9 @@ module mgb_host #(
       cmd_valid_q      <= 1'b0;
       cmd_channel_q    <= '0;
       cmd_next_visit_q <= 1'b0;
+      mode_valid_q     <= 1'b0;
+      mode_channel_q   <= '0;
+      mode_hw_loop_q   <= 1'b0;
       pulse_valid_q    <= 1'b0;
     end else begin
       wr_state_q <= wr_state_d;
@@ -399,6 +485,13 @@ module mgb_host #(
         cmd_next_visit_q <= wr_data[CmdNextVisitBit];
       end else if (cmd_req_ready_i) begin
         cmd_valid_q <= 1'b0;
+      end
+      if (wr_apply && wr_target_q == TgtLoopMode) begin
+        mode_valid_q   <= 1'b1;
+        mode_channel_q <= wr_channel;
+        mode_hw_loop_q <= wr_data[LoopModeHwBit];
+      end else if (mode_req_ready_i) begin
+        mode_valid_q <= 1'b0;
       end
       if (wr_apply && wr_target_q == TgtPulseCtrl && pulse_ready_i) begin
         pulse_valid_q <= 1'b1;
@@ -428,8 +521,15 @@ module mgb_host #(
     cmd_req_o.next_visit   = cmd_next_visit_q;
   end
 
+  always_comb begin
+    mode_req_o         = '0;
+    mode_req_o.channel = mode_channel_q;
+    mode_req_o.hw_loop = mode_hw_loop_q;
+  end
+
   assign commit_req_valid_o = commit_valid_q;
   assign cmd_req_valid_o = cmd_valid_q;
+  assign mode_req_valid_o = mode_valid_q;
   assign pulse_valid_o = pulse_valid_q;
 
   always_comb begin
@@ -579,6 +679,25 @@ module mgb_host #(
       .signals_o    (signals_o)
   );
 
+  // Loop profiles
+  logic [31:0] rd_profile;
+
+  mgb_host_profiles #(
+      .NumProfiles(NumProfiles),
+      .profile_t  (profile_t)
+  ) u_profiles (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (wr_apply && wr_target_q == TgtProfile),
+      .write_profile_i(wr_addr[7:5]),
+      .write_word_i   (wr_addr[4:2]),
+      .write_data_i   (wr_data),
+      .read_profile_i (rd_addr[7:5]),
+      .read_word_i    (rd_addr[4:2]),
+      .read_data_o    (rd_profile),
+      .profiles_o     (profiles_o)
+  );
+
   // Counters and interrupts
   logic [31:0] fifo_drops;
   logic [31:0] blocks_lost;
@@ -605,6 +724,7 @@ module mgb_host #(
       .record_drop_i        (record_drop_i),
       .fe_restart_i         (fe_restart_i),
       .chan_error_irq_i     (chan_error_irq_i),
+      .acq_done_i           (acq_done_i),
       .ring_advance_i       (ring_advance_i),
       .ring_halt_i          (ring_halt_i),
       .mark_valid_i         (mark_valid_i),
@@ -632,12 +752,14 @@ module mgb_host #(
   typedef enum logic [1:0] {
     RdIdle,
     RdSelect,
-    RdCodeMem
+    RdCodeMem,
+    RdAcq
   } rd_state_e;
 
   rd_state_e rd_state_q;
   target_e rd_target_q;
   logic [31:0] rd_signal_q;
+  logic [31:0] rd_profile_q;
   logic [31:0] rd_chan_q;
   logic [31:0] rd_value;
   logic [63:0] chan_error_word;
@@ -660,6 +782,7 @@ module mgb_host #(
     rd_chan[ChanStatusErrorBit] = rd_status.error;
     rd_chan[ChanStatusCommitBit] = rd_status.commit_pending;
     rd_chan[ChanStatusCommandBit] = rd_status.command_pending;
+    rd_chan[ChanStatusHwLoopBit] = rd_status.hw_loop;
     rd_chan[ChanStatusGenerationShift+:GenerationWidth] = rd_status.generation;
   end
 
@@ -670,7 +793,7 @@ module mgb_host #(
       TgtId:               rd_value = MgbIdValue;
       TgtCtrl:             rd_value[CtrlStopBit] = stop_q;
       TgtStatus: begin
-        rd_value[StatusIdleBit]      = stopped_i && !corr_busy_i && rec_idle_i;
+        rd_value[StatusIdleBit]      = stopped_i && !corr_busy_i && rec_idle_i && acq_idle_i;
         rd_value[StatusFeRunningBit] = fe_running_i;
         rd_value[StatusStoppedBit]   = stopped_i;
       end
@@ -742,51 +865,66 @@ module mgb_host #(
         endcase
       end
       TgtSignal:           rd_value = rd_signal_q;
+      TgtProfile:          rd_value = rd_profile_q;
       TgtChanStatus:       rd_value = rd_chan_q;
       default:             ;
     endcase
   end
 
-  assign rd_cm_want = rd_state_q == RdCodeMem;
+  assign rd_cm_want  = rd_state_q == RdCodeMem;
+  assign rd_acq_want = rd_state_q == RdAcq;
 
   always_comb begin
     rd_done = 1'b0;
     rd_data = rd_value;
     rd_resp = AxiOkay;
-    if (rd_state_q == RdSelect && rd_target_q != TgtCodeMem) begin
+    if (rd_state_q == RdSelect && rd_target_q != TgtCodeMem && rd_target_q != TgtAcq) begin
       rd_done = 1'b1;
       rd_resp = rd_target_q == TgtNone ? AxiDecErr : AxiOkay;
     end else if (rd_state_q == RdCodeMem && cm_rsp_read) begin
       rd_done = 1'b1;
       rd_data = cm_rdata;
+    end else if (rd_state_q == RdAcq && acq_read_done) begin
+      rd_done = 1'b1;
+      rd_data = acq_rdata;
+      rd_resp = acq_read_resp;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_state_q  <= RdIdle;
+      rd_state_q <= RdIdle;
       rd_target_q <= TgtNone;
       rd_signal_q <= '0;
-      rd_chan_q   <= '0;
+      rd_profile_q <= '0;
+      rd_chan_q <= '0;
       sample_hi_q <= '0;
-      block_hi_q  <= '0;
+      block_hi_q <= '0;
     end else begin
       unique case (rd_state_q)
         RdIdle: begin
           if (rd_start) begin
-            rd_state_q  <= RdSelect;
+            rd_state_q <= RdSelect;
             rd_target_q <= decode(rd_addr[15:2], NumChannels, NumSignals, CodeMemHostWords);
             rd_signal_q <= rd_signal;
-            rd_chan_q   <= rd_chan;
+            rd_profile_q <= rd_profile;
+            rd_chan_q <= rd_chan;
           end
         end
         RdSelect: begin
-          rd_state_q <= rd_target_q == TgtCodeMem ? RdCodeMem : RdIdle;
+          unique case (rd_target_q)
+            TgtCodeMem: rd_state_q <= RdCodeMem;
+            TgtAcq:     rd_state_q <= RdAcq;
+            default:    rd_state_q <= RdIdle;
+          endcase
           if (rd_target_q == TgtSampleIndexLo) sample_hi_q <= sample_index_i[63:32];
           if (rd_target_q == TgtBlockIndexLo) block_hi_q <= block_index_i[BlockIndexWidth-1:32];
         end
         RdCodeMem: begin
           if (cm_rsp_read) rd_state_q <= RdIdle;
+        end
+        RdAcq: begin
+          if (acq_read_done) rd_state_q <= RdIdle;
         end
         default: rd_state_q <= RdIdle;
       endcase
@@ -803,6 +941,8 @@ module mgb_host #(
   assert property (commit_req_valid_o && !commit_req_ready_i |=> $stable(commit_req_o));
   assert property (cmd_req_valid_o && !cmd_req_ready_i |=> cmd_req_valid_o);
   assert property (cmd_req_valid_o && !cmd_req_ready_i |=> $stable(cmd_req_o));
+  assert property (mode_req_valid_o && !mode_req_ready_i |=> mode_req_valid_o);
+  assert property (mode_req_valid_o && !mode_req_ready_i |=> $stable(mode_req_o));
   assert property (pulse_valid_o && !pulse_ready_i |=> pulse_valid_o);
   assert property (pulse_valid_o && !pulse_ready_i |=> $stable(pulse_cfg_o));
 
@@ -811,10 +951,13 @@ module mgb_host #(
                    (wr_state_q == WrCommit && commit_req_ready_i));
   assert property (cmd_rsp_valid_i |-> wr_state_q == WrCmdRsp ||
                    (wr_state_q == WrCmd && cmd_req_ready_i));
+  assert property (mode_rsp_valid_i |-> wr_state_q == WrModeRsp ||
+                   (wr_state_q == WrMode && mode_req_ready_i));
 
   // One request of each kind at a time
   assert property (commit_req_valid_o |-> wr_state_q == WrCommit);
   assert property (cmd_req_valid_o |-> wr_state_q == WrCmd);
+  assert property (mode_req_valid_o |-> wr_state_q == WrMode);
   assert property (pulse_valid_o |-> wr_state_q == WrPulse);
   assert property ($onehot0({epoch_load_o, epoch_stop_o}));
   assert property (wr_state_q != WrIdle |-> !wr_start);
@@ -823,10 +966,10 @@ module mgb_host #(
   // Host-side commit checks hold for every commit sent
   assert property (commit_req_valid_o && commit_req_o.op == CommitAdd |->
                    commit_req_o.cfg.int_periods != '0 && commit_req_o.track.int_count != '0 &&
-                   commit_req_o.track.int_count <= commit_req_o.cfg.int_periods &&
-                   !commit_req_o.cfg.loop_mode);
+                   commit_req_o.track.int_count <= commit_req_o.cfg.int_periods);
   assert property (commit_req_valid_o |-> 32'(commit_req_o.channel) < NumChannels);
   assert property (cmd_req_valid_o |-> 32'(cmd_req_o.channel) < NumChannels);
+  assert property (mode_req_valid_o |-> 32'(mode_req_o.channel) < NumChannels);
   assert property (commit_req_valid_o |-> commit_req_o.cfg.reserved == '0);
 
   assert property (!$isunknown(
@@ -835,7 +978,9 @@ module mgb_host #(
         stop_o,
         commit_req_valid_o,
         cmd_req_valid_o,
+        mode_req_valid_o,
         cm_req_valid_o,
+        acq_req_valid_o,
         pulse_valid_o,
         epoch_load_o,
         epoch_stop_o

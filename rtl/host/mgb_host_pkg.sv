@@ -69,10 +69,13 @@ package mgb_host_pkg;
     TgtCmdBlockLo,
     TgtCmdBlockHi,
     TgtCmdIssue,
+    TgtLoopMode,
+    TgtProfile,
     TgtRing,
     TgtSignal,
     TgtChanStatus,
-    TgtCodeMem
+    TgtCodeMem,
+    TgtAcq
   } target_e;
 
   typedef enum logic [1:0] {
@@ -142,6 +145,7 @@ package mgb_host_pkg;
       RegCmdBlockLo: target = TgtCmdBlockLo;
       RegCmdBlockHi: target = TgtCmdBlockHi;
       RegCmdIssue: target = TgtCmdIssue;
+      RegLoopMode: target = TgtLoopMode;
       default: begin
         if (word[15:5] == RegStageCfg[15:5]) begin
           target = TgtStageCfg;
@@ -151,6 +155,10 @@ package mgb_host_pkg;
           target = TgtSignal;
         end else if (word[15:8] == RegChanStatusBase[15:8] && 32'(word[7:2]) < num_channels) begin
           target = TgtChanStatus;
+        end else if (word[15:8] == RegProfileBase[15:8] && 32'(word[7:5]) < NumProfiles) begin
+          target = TgtProfile;
+        end else if (word[15:8] == RegAcqBase[15:8]) begin
+          target = TgtAcq;
         end else if (word >= RegCodeMemBase && word <= RegCodeMemLast &&
                      32'(word[13:2]) < code_mem_words) begin
           target = TgtCodeMem;
@@ -167,7 +175,7 @@ package mgb_host_pkg;
       TgtBlockIndexLo, TgtBlockIndexHi, TgtMarkIndexLo, TgtMarkIndexHi, TgtMarkCount,
       TgtCommitStatus, TgtChanStatus:
       result = AccessReadOnly;
-      TgtCommit, TgtCommitCancel, TgtCmdIssue: result = AccessWriteOnly;
+      TgtCommit, TgtCommitCancel, TgtCmdIssue, TgtLoopMode: result = AccessWriteOnly;
       TgtRing: begin
         if (ring_reg == RingWriteIndex[4:0] || ring_reg == RingSequence[4:0]) begin
           result = AccessReadOnly;

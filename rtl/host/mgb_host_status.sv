@@ -19,6 +19,7 @@ module mgb_host_status (
     input  logic                                               record_drop_i,
     input  logic                                               fe_restart_i,
     input  logic                                               chan_error_irq_i,
+    input  logic                                               acq_done_i,
     input  logic               [        mgb_pkg::NumRings-1:0] ring_advance_i,
     input  logic               [        mgb_pkg::NumRings-1:0] ring_halt_i,
     input  logic                                               mark_valid_i,
@@ -99,6 +100,7 @@ module mgb_host_status (
     irq_set[IrqDumpRing]        = ring_advance_i[RingDump];
     irq_set[IrqMeasRing]        = ring_advance_i[RingMeas];
     irq_set[IrqEventRing]       = ring_advance_i[RingEvent];
+    irq_set[IrqAcqDone]         = acq_done_i;
     irq_set[IrqTimeMark]        = mark_valid_i;
     irq_set[IrqFifoDrop]        = fifo_drop_i;
     irq_set[IrqSlotBusy]        = slot_busy_i;

@@ -91,6 +91,17 @@
 #define MGB_CMD_ISSUE_CHANNEL_MASK 0x0000003Fu
 #define MGB_CMD_ISSUE_NEXT_VISIT (1u << 8)
 
+/* Loop mode and loop profiles */
+#define MGB_REG_LOOP_MODE 0x0294u
+#define MGB_LOOP_MODE_CHANNEL_MASK 0x0000003Fu
+#define MGB_LOOP_MODE_HW (1u << 8)
+
+#define MGB_PROFILE_COUNT 8u
+#define MGB_PROFILE_WORDS 8u
+#define MGB_REG_PROFILE0 0x0A00u
+#define MGB_PROFILE_STRIDE 0x0020u
+#define MGB_REG_PROFILE(p, k) (MGB_REG_PROFILE0 + MGB_PROFILE_STRIDE * (p) + 4u * (k))
+
 /* Rings: 0 dumps, 1 measurements, 2 events */
 #define MGB_RING_DUMP 0u
 #define MGB_RING_MEAS 1u
@@ -146,6 +157,7 @@
 #define MGB_CHAN_STATUS_ERROR (1u << 1)
 #define MGB_CHAN_STATUS_COMMIT_PENDING (1u << 2)
 #define MGB_CHAN_STATUS_COMMAND_PENDING (1u << 3)
+#define MGB_CHAN_STATUS_HW_LOOP (1u << 4)
 #define MGB_CHAN_STATUS_GENERATION_SHIFT 8u
 #define MGB_CHAN_STATUS_GENERATION_MASK 0x0000FF00u
 
@@ -279,6 +291,7 @@ typedef struct {
 #define MGB_EVENT_CHANNEL_ERROR 8u
 #define MGB_EVENT_FE_RESTART 9u
 #define MGB_EVENT_EPOCH_OFF 10u
+#define MGB_EVENT_LOOP_MODE 11u
 
 #define MGB_FIELD(word, name) (((word) >> name##_SHIFT) & name##_MASK)
 

@@ -1,0 +1,1230 @@
+// Tests with hardware loops: latency, pull-in, corner cases, bit sync and jitter
+
+// ---------------------------------------------------------------- profiles
+// Words computed as the loop engine specification's section "Profiles"
+// tells software to, for the sample rate of the test
+typedef bit [31:0] profile_words_t[ProfileWords];
+
+localparam int ProfilePullIn = 0;
+localparam int ProfileTrack = 1;
+localparam int ProfileJitter = 2;
+localparam int ProfileFour = 3;
+localparam int ProfileHalf = 4;
+localparam int ProfileFive = 5;
+localparam int ProfileThird = 6;
+
+typedef struct {
+  real integration;  // s
+  real pll_hz;
+  bit  third;
+  real fll_hz;
+  real dll_hz;
+  bit  dll_second;
+  int  bit_period;
+  int  sync_threshold;
+  int  cn0_window;
+} loop_design_t;
+
+// Largest shift whose mantissa stays below 1024, zero for no gain
+function automatic bit [15:0] gain_field(real value);
+  if (value <= 0.0) return '0;
+  for (int s = 63; s >= 0; s--) begin
+    real m = value * (2.0 ** (s - 8));
+    longint unsigned rounded = longint'($floor(m + 0.5));
+    if (m + 0.5 < 1024.0) return {6'(s), 10'(rounded)};
+  end
+  return {6'd0, 10'd1023};
+endfunction
+
+function automatic profile_words_t loop_profile(loop_design_t d);
+  profile_words_t w;
+  real carrier = 4294967296.0 / fs_model;
+  real code = 17179869184.0 / fs_model;
+  real spacing = 0.5;
+  real wn, k1, k2, k3, c1, c2, ratio;
+  int as;
+  longint unsigned am;
+  int t_offset;
+  if (d.third) begin
+    wn = d.pll_hz / 0.7845;
+    k1 = 2.4 * wn;
+    k2 = 1.1 * d.integration * wn * wn;
+    k3 = d.integration * d.integration * wn * wn * wn;
+  end else begin
+    wn = d.pll_hz / 0.53;
+    k1 = 1.414 * wn;
+    k2 = d.integration * wn * wn;
+    k3 = 0.0;
+  end
+  if (d.dll_second) begin
+    wn = d.dll_hz / 0.53;
+    c1 = 1.414 * wn * (1.0 - spacing / 2.0);
+    c2 = d.integration * wn * wn * (1.0 - spacing / 2.0);
+  end else begin
+    c1 = 4.0 * d.dll_hz * (1.0 - spacing / 2.0);
+    c2 = 0.0;
+  end
+  ratio = CaChipRate / 1575.42e6;
+  as = 8;
+  while (as < 63 && ratio * (2.0 ** (16 + as + 1)) + 0.5 < 16777216.0) as++;
+  am = longint'($floor(ratio * (2.0 ** (16 + as)) + 0.5));
+  t_offset = $rtoi(-10.0 * $log10(d.integration) * 256.0 + 0.5);
+  foreach (w[k]) w[k] = '0;
+  w[0] = {gain_field(k2 * carrier), gain_field(k1 * carrier)};
+  w[1] = {gain_field(4.0 * d.fll_hz * carrier), gain_field(k3 * carrier)};
+  w[2] = {gain_field(c2 * code), gain_field(c1 * code)};
+  w[3] = {2'd0, 6'(as), 24'(am)};
+  // no tap shift, lock filter shift 4, lock fraction 38/64
+  w[4] = {8'd0, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold), 5'(d.bit_period), 3'd0};
+  // code lock at 32 dB-Hz, cleared below 28
+  w[5] = {4'd0, 4'd4, 8'd32, 16'(t_offset)};
+  return w;
+endfunction
+
+function automatic loop_design_t loop_design(real integration, real pll_hz, real fll_hz, real dll_hz);
+  loop_design_t d;
+  d.integration = integration;
+  d.pll_hz = pll_hz;
+  d.third = 1'b0;
+  d.fll_hz = fll_hz;
+  d.dll_hz = dll_hz;
+  d.dll_second = 1'b0;
+  d.bit_period = 20;
+  d.sync_threshold = 8;
+  d.cn0_window = 5;
+  return d;
+endfunction
+
+// The slots used by the tests. The short integration of the 255-chip code
+// has no data bits, so bit sync is off there.
+task automatic write_loop_profiles();
+  loop_design_t d;
+  write_profile(ProfilePullIn, loop_profile(loop_design(1.0e-3, 15.0, 10.0, 2.0)));
+  write_profile(ProfileTrack, loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0)));
+  write_profile(ProfileJitter, loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0)));
+  d = loop_design(4.0e-3, 10.0, 0.0, 0.5);
+  d.cn0_window = 3;
+  write_profile(ProfileFour, loop_profile(d));
+  d = loop_design(255.0 / CaChipRate, 15.0, 0.0, 1.0);
+  d.bit_period = 0;
+  write_profile(ProfileHalf, loop_profile(d));
+  d = loop_design(5.0e-3, 10.0, 0.0, 0.5);
+  d.cn0_window = 3;
+  write_profile(ProfileFive, loop_profile(d));
+  d = loop_design(1.0e-3, 18.0, 5.0, 2.0);
+  d.third = 1'b1;
+  d.dll_second = 1'b1;
+  write_profile(ProfileThird, loop_profile(d));
+  if (fs_model == FullRateHz) check_worked_example();
+endtask
+
+// The specification's worked example for 40.96 Msps, against the words this
+// testbench computes
+function automatic void check_worked_example();
+  profile_words_t w = loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0));
+  bit [31:0] want[5] = '{32'h2EA0160D, 32'h00000000, 32'h00001E75, 32'h12AA392F, 32'h009A58A0};
+  for (int k = 0; k < 5; k++)
+    if (w[k] != want[k]) fail($sformatf("profile word %0d computed as %08h, the worked example gives %08h", k, w[k],
+                                        want[k]));
+  w = loop_profile(loop_design(1.0e-3, 15.0, 10.0, 1.0));
+  if (w[1] != 32'h160C0000) fail($sformatf("pull-in profile word 1 computed as %08h, the example gives 160C0000", w[1]));
+endfunction
+
+task automatic write_profile(int p, profile_words_t words);
+  mgb_loop_profile_t value;
+  for (int k = 0; k < ProfileWords; k++) begin
+    reg_write(RegProfileBase + 16'(p) * ProfileStride + 16'(4 * k), words[k]);
+    value.word[k] = words[k];
+  end
+  model.set_profile(p, value);
+endtask
+
+// ---------------------------------------------------------------- loop-mode changes
+// A change applies at the channel's next visit. The engine reports the block
+// in a loop-mode event, and the model takes the change just before it steps
+// that block.
+typedef struct {
+  int          channel;
+  bit          hw;
+  int unsigned epoch;
+} mode_req_t;
+
+mode_req_t   mode_reqs[$];
+bit          loop_mode_posted[longint unsigned];
+int unsigned mode_changes_posted;
+
+task automatic set_loop_mode(int channel, bit hw, mgb_axil_resp_e expected = AxilOkay);
+  reg_write(RegLoopMode, {23'd0, hw, 2'd0, 6'(channel)}, expected);
+  if (expected == AxilOkay) mode_reqs.push_back('{channel, hw, stream_epoch_now()});
+endtask
+
+// Called by the block stream before the model steps a block
+function automatic void post_loop_modes(longint unsigned block);
+  foreach (seen_events[k]) begin
+    mgb_record_t ev = seen_events[k];
+    int c = int'(ev.header.channel);
+    int found = -1;
+    if (ev.beat2[7:0] != EvLoopMode || ev.beat1 != block) continue;
+    if (loop_mode_posted.exists(block_key(c, block))) continue;
+    loop_mode_posted[block_key(c, block)] = 1'b1;
+    foreach (mode_reqs[r]) if (found < 0 && mode_reqs[r].channel == c) found = r;
+    if (found < 0) begin
+      fail($sformatf("loop-mode event of channel %0d at block %0d with no request", c, block));
+      continue;
+    end
+    if (mode_reqs[found].hw != ev.beat3[0])
+      fail($sformatf("loop-mode event of channel %0d reports mode %0d, requested %0d", c, ev.beat3[0],
+                     mode_reqs[found].hw));
+    model.loop_mode_at(c, mode_reqs[found].hw, block);
+    mode_changes_posted++;
+    mode_reqs.delete(found);
+  end
+endfunction
+
+// ---------------------------------------------------------------- commits with hardware loops
+// Tap 1 early and tap 3 late a quarter chip from the prompt, so the
+// early-late spacing is half a chip. The early tap reads ahead on the code.
+function automatic mgb_chan_cfg_t hw_cfg(int prn, int periods, int profile, bit hw = 1'b1);
+  mgb_chan_cfg_t cfg;
+  cfg = make_cfg(0, periods, 32'h3ff, 32'(mgb_fe_ca_g2_init(prn)));
+  cfg.tap_offset[0] = 10'sd128;
+  cfg.tap_offset[1] = 10'sd64;
+  cfg.tap_offset[2] = 10'sd0;
+  cfg.tap_offset[3] = -10'sd64;
+  cfg.tap_offset[4] = -10'sd128;
+  cfg.loop_profile = 3'(profile);
+  cfg.loop_mode = hw;
+  return cfg;
+endfunction
+
+// A C/A channel on satellite sat with deliberate frequency and code errors
+task automatic commit_hw(int channel, int sat, int prn, longint unsigned target, real freq_error,
+                         real code_error, int periods = 1, int profile = ProfileTrack, bit hw = 1'b1,
+                         real phase_error = 0.1);
+  mgb_commit_req_t req;
+  req = '0;
+  req.op = CommitAdd;
+  req.channel = 6'(channel);
+  req.start = 1'b1;
+  req.target = 55'(target);
+  req.cfg = hw_cfg(prn, periods, profile, hw);
+  req.track = track_for(sat, target, freq_error, code_error, phase_error);
+  req.track.int_count = 8'(periods);
+  model.fill_lfsr(req);
+  wait_commit_room();
+  commit_channel(req);
+endtask
+
+// A C/A channel whose code epoch falls on epoch_sample
+task automatic commit_hw_epoch(int channel, int prn, longint unsigned target, longint unsigned epoch_sample,
+                               real doppler, int periods = 1, int profile = ProfileTrack);
+  mgb_commit_req_t req;
+  req = '0;
+  req.op = CommitAdd;
+  req.channel = 6'(channel);
+  req.start = 1'b1;
+  req.target = 55'(target);
+  req.cfg = hw_cfg(prn, periods, profile);
+  req.track.code_rate = code_rate_of(CaChipRate * (1.0 + doppler / 1575.42e6), fs_model);
+  req.track.carrier_rate = carrier_rate_of(doppler, fs_model);
+  req.track.carrier_phase = {32'h0000_0005, 32'(channel * 32'h0713_5579)};
+  req.track.int_count = 8'(periods);
+  req.track.period_index = 16'(channel * 37);
+  place_epoch(req.track, target, epoch_sample, 1023);
+  model.fill_lfsr(req);
+  wait_commit_room();
+  commit_channel(req);
+endtask
+
+// ---------------------------------------------------------------- command and sample monitors
+// Every command that reaches the correlator, with its time
+typedef struct {
+  mgb_loop_cmd_t   cmd;
+  real             at;
+  longint unsigned cycle;
+} cmd_seen_t;
+
+cmd_seen_t   cmds_seen[$];
+bit          cmd_watch;
+int unsigned cmds_total;
+int unsigned cmds_align;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_correlator.loop_cmd_valid_i) begin
+    cmds_total++;
+    if (u_dut.u_correlator.loop_cmd_i.align) cmds_align++;
+    if (cmd_watch) cmds_seen.push_back('{u_dut.u_correlator.loop_cmd_i, $realtime, core_cycle});
+  end
+end
+
+// Dump items leaving the correlator, for a mode change with a dump in flight
+int dump_item_channel = -1;
+event dump_item_seen;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_correlator.item_valid_o && u_dut.u_correlator.item_ready_i &&
+      u_dut.u_correlator.item_o.kind == LoopItemRecord && u_dut.u_correlator.item_o.rec.ring == RingDump) begin
+    dump_item_channel = int'(u_dut.u_correlator.item_o.rec.record.header.channel);
+    ->dump_item_seen;
+  end
+end
+
+// The time at which a given sample is taken at fe_clk_i
+longint unsigned stamp_sample = '1;
+real             stamp_time;
+bit              stamp_done;
+real             fe_edge_time;
+
+always @(posedge fe_clk) fe_edge_time = $realtime;
+
+always @(negedge fe_clk) begin
+  if (!stamp_done && stamp_sample != '1 && fe_samples() > stamp_sample) begin
+    stamp_time = fe_edge_time;
+    stamp_done = 1'b1;
+  end
+end
+
+task automatic stamp_at(longint unsigned sample);
+  stamp_done = 1'b0;
+  stamp_sample = sample;
+endtask
+
+// ---------------------------------------------------------------- loop status in records
+// Measurement record beat 6 (loop engine specification, "Record fields")
+function automatic bit status_pll_lock(mgb_record_t meas);
+  return meas.beat6[16];
+endfunction
+
+function automatic bit status_code_lock(mgb_record_t meas);
+  return meas.beat6[17];
+endfunction
+
+function automatic bit status_bit_sync(mgb_record_t meas);
+  return meas.beat6[18];
+endfunction
+
+function automatic bit status_data_bit(mgb_record_t meas);
+  return meas.beat6[19];
+endfunction
+
+function automatic bit status_data_valid(mgb_record_t meas);
+  return meas.beat6[20];
+endfunction
+
+function automatic int status_bit_count(mgb_record_t meas);
+  return int'(meas.beat6[31:24]);
+endfunction
+
+function automatic int status_bit_position(mgb_record_t meas);
+  return int'(meas.beat6[36:32]);
+endfunction
+
+function automatic int status_bit_edge(mgb_record_t meas);
+  return int'(meas.beat6[44:40]);
+endfunction
+
+function automatic real status_cn0(mgb_record_t meas);
+  return real'(meas.beat6[15:0]) / 256.0;
+endfunction
+
+// ---------------------------------------------------------------- satellites and lock
+int hw_prns[8] = '{3, 8, 11, 16, 20, 24, 28, 32};
+
+// Satellites with data bits and, if asked, a Doppler drift of alternating sign
+task automatic add_hw_sats(int count, real cn0, real drift = 0.0, bit data_on = 1'b1);
+  for (int k = 0; k < count; k++)
+    add_ca_sat(k, hw_prns[k % 8], -2900.0 + 771.0 * k, cn0, 41.3 + 123.9 * k, drift * ((k % 2) ? -1.0 : 1.0),
+               data_on);
+endtask
+
+task automatic hw_bring_up(bit fast);
+  void'($value$plusargs("loop_trace=%d", loop_trace));
+  model.set_option(OptLoopEngine, 1);
+  bring_up(fast);
+  write_loop_profiles();
+endtask
+
+// Measurements of watched channels are checked against the front-end truth
+// from lock_from_sample on, and kept for the status checks
+mgb_record_t meas_kept[$];
+mgb_record_t dumps_kept[$];
+
+function automatic void watch_lock(int channel, int sat);
+  meas_channel_sat[channel] = sat;
+endfunction
+
+function automatic void clear_lock_watch();
+  foreach (meas_channel_sat[c]) meas_channel_sat[c] = -1;
+  meas_checked = 0;
+  worst_phase = 0.0;
+  worst_code = 0.0;
+  lock_from_sample = '1;
+endfunction
+
+// +loop_trace=C prints every measurement of channel C against the truth
+int loop_trace = -1;
+
+function automatic void trace_meas(mgb_record_t rec);
+  int c = int'(rec.header.channel);
+  truth_t t;
+  real e, ce, rate_hz;
+  if (c != loop_trace || meas_channel_sat[c] < 0) return;
+  t = truth_at(meas_channel_sat[c], rec.beat1);
+  e = t.carrier_phase - real'(rec.beat2[31:0]) / 4294967296.0;
+  e = e - 0.5 * $floor(2.0 * e + 0.5);
+  ce = t.code_phase - (real'(rec.beat4[55:32]) + real'(rec.beat4[31:0]) / 4294967296.0);
+  if (ce > 511.5) ce -= 1023.0;
+  if (ce < -511.5) ce += 1023.0;
+  rate_hz = real'($signed(rec.beat3[31:0])) / 4294967296.0 * fs_model;
+  $display("TRACE ch=%0d n=%0d dfreq=%0.2f phase=%0.3f code=%0.4f cn0=%0.2f pll=%0d code_lock=%0d sync=%0d fll=%0d",
+           c, rec.beat1, rate_hz - t.doppler, e, ce, status_cn0(rec), status_pll_lock(rec), status_code_lock(rec),
+           status_bit_sync(rec), rec.beat6[21]);
+endfunction
+
+function automatic void take_loop_records();
+  while (seen_meas.size() > 0) begin
+    mgb_record_t rec = seen_meas.pop_front();
+    meas_kept.push_back(rec);
+    trace_meas(rec);
+    check_lock(rec);
+  end
+  while (seen_dumps.size() > 0) dumps_kept.push_back(seen_dumps.pop_front());
+endfunction
+
+task automatic run_checked(longint unsigned blocks);
+  longint unsigned stop = last_block_done + blocks;
+  while (last_block_done < stop) begin
+    run_blocks(1);
+    take_loop_records();
+  end
+endtask
+
+task automatic finish_checked();
+  finish_stream();
+  take_loop_records();
+endtask
+
+// The last measurement of every watched channel reports PLL and code lock
+// and a C/N0 within 3 dB of the signal's
+function automatic void check_final_status(real cn0);
+  mgb_record_t last[int];
+  foreach (meas_kept[k]) last[int'(meas_kept[k].header.channel)] = meas_kept[k];
+  for (int c = 0; c < MaxChannels; c++) begin
+    if (meas_channel_sat[c] < 0) continue;
+    if (!last.exists(c)) begin
+      fail($sformatf("channel %0d: no measurement", c));
+      continue;
+    end
+    expect_true(status_pll_lock(last[c]), $sformatf("channel %0d: PLL lock not reported at the end", c));
+    expect_true(status_code_lock(last[c]), $sformatf("channel %0d: code lock not reported at the end", c));
+    if (fabs(status_cn0(last[c]) - cn0) > 3.0)
+      fail($sformatf("channel %0d: C/N0 reported %0.2f dB-Hz, the signal has %0.1f", c, status_cn0(last[c]), cn0));
+  end
+endfunction
+
+// ---------------------------------------------------------------- loop_latency_64
+// All 64 channels dump at sample 0 of one block at 40.96 Msps, the worst
+// place for the epoch. Each command must reach the correlator within 35 us
+// of that sample arriving at fe_clk_i, and its rates must be the ones in
+// force in the next block, which the measurement at that block's sample 0
+// shows.
+task automatic test_loop_latency_64();
+  longint unsigned done_first, done, epoch_block;
+  real latency[MaxChannels];
+  bit got[MaxChannels];
+  mgb_loop_cmd_t first_cmd[MaxChannels];
+  real worst = 0.0;
+  int worst_channel = -1;
+  int meas_found = 0;
+  string line;
+  select_front_end(1'b0);
+  add_ca_sats(8);
+  hw_bring_up(1'b0);
+  read_block_index(done_first);
+  epoch_block = done_first + 170;
+  for (int c = 0; c < 64; c++) begin
+    wait_commit_room();
+    read_block_index(done);
+    commit_hw_epoch(c, 1 + c % 32, done + 8, 512 * epoch_block, -3000.0 + 97.0 * c, 1, c % 2);
+  end
+  read_block_index(done);
+  if (done + 8 + 81 > epoch_block)
+    fail($sformatf("commits done at block %0d, too late for the epoch block %0d", done, epoch_block));
+  wait_channels_enabled(64);
+  set_epochs(1'b1, 512 * (epoch_block + 1), 40960 * 16);
+  stamp_at(512 * epoch_block);
+  cmd_watch = 1'b1;
+  while (!stamp_done) run_blocks(1);
+  run_blocks(6);
+  cmd_watch = 1'b0;
+  foreach (cmds_seen[k]) begin
+    int c = int'(cmds_seen[k].cmd.channel);
+    if (got[c] || cmds_seen[k].at < stamp_time) continue;
+    got[c] = 1'b1;
+    first_cmd[c] = cmds_seen[k].cmd;
+    latency[c] = (cmds_seen[k].at - stamp_time) / 1000.0;
+    if (latency[c] > worst) begin
+      worst = latency[c];
+      worst_channel = c;
+    end
+  end
+  line = "LOOP_LATENCY_US";
+  for (int c = 0; c < 64; c++) begin
+    if (!got[c]) fail($sformatf("channel %0d: no command after its dump at block %0d", c, epoch_block));
+    else begin
+      expect_true(first_cmd[c].has_command, $sformatf("channel %0d: the command after a valid dump has no rates", c));
+      if (latency[c] > 35.0)
+        fail($sformatf("channel %0d: command %0.2f us after the epoch sample, over 35 us", c, latency[c]));
+    end
+    line = {line, $sformatf(" ch%0d=%0.3f", c, got[c] ? latency[c] : -1.0)};
+  end
+  $display("LOOP_LATENCY_US worst=%0.3f channel=%0d", worst, worst_channel);
+  $display("%s", line);
+  finish_stream();
+  // rates in force in the block after the dump
+  foreach (seen_meas[k]) begin
+    mgb_record_t rec = seen_meas[k];
+    int c = int'(rec.header.channel);
+    if (rec.beat1 != 512 * (epoch_block + 1) || !got[c]) continue;
+    meas_found++;
+    if (rec.beat3[31:0] != first_cmd[c].carrier_rate || rec.beat3[63:32] != first_cmd[c].code_rate)
+      fail($sformatf("channel %0d: block %0d runs at carrier %08h code %08h, the command after its dump gave %08h %08h",
+                     c, epoch_block + 1, rec.beat3[31:0], rec.beat3[63:32], first_cmd[c].carrier_rate,
+                     first_cmd[c].code_rate));
+  end
+  expect_true(meas_found == 64, $sformatf("%0d measurements in the block after the dumps, expected 64", meas_found));
+  expect_true(matched[0] >= 64, "too few dumps");
+endtask
+
+// ---------------------------------------------------------------- meas_latency_hw
+// 64 hardware-loop channels latch on a block's sample 0 and dump in the same
+// block, with a 1 us write round trip and random backpressure. The last
+// measurement record's B response must come within 50 us of the epoch sample.
+task automatic test_meas_latency_hw();
+  longint unsigned done_first, done, epoch_sample;
+  real last_b = 0.0;
+  int unsigned found = 0;
+  select_front_end(1'b0);
+  add_ca_sats(8);
+  hw_bring_up(1'b0);
+  read_block_index(done_first);
+  epoch_sample = 512 * (done_first + 170);
+  for (int c = 0; c < 64; c++) begin
+    wait_commit_room();
+    read_block_index(done);
+    commit_hw_epoch(c, 1 + c % 32, done + 8, epoch_sample + 114 + 3 * c, -3000.0 + 97.0 * c, 1, c % 2);
+  end
+  read_block_index(done);
+  if (done + 8 + 81 > done_first + 170)
+    fail($sformatf("commits done at block %0d, too late for the dump block %0d", done, done_first + 170));
+  wait_channels_enabled(64);
+  void'(mem.set_latency(480, 480));
+  mem.aw_ready_percent = 60;
+  mem.w_ready_percent = 60;
+  sync_lag = 8;
+  set_epochs(1'b1, epoch_sample, 40960 * 8);
+  stamp_at(epoch_sample);
+  while (!stamp_done) run_blocks(1);
+  run_blocks(30);
+  finish_stream();
+  foreach (seen_meas[k]) if (seen_meas[k].beat1 == epoch_sample) found++;
+  if (meas_landed.exists(epoch_sample)) last_b = meas_landed[epoch_sample];
+  $display("MEAS_LATENCY_US last_b=%0.3f records=%0d", (last_b - stamp_time) / 1000.0, found);
+  expect_true(found == 64, $sformatf("%0d measurement records at the epoch, expected 64", found));
+  expect_true(last_b > stamp_time, "no B response time for the epoch's measurement records");
+  expect_true(last_b - stamp_time < 50000.0, "measurement records reach memory later than 50 us after the epoch");
+  expect_true(mem.worst_latency >= 480, "memory never ran at its worst latency");
+  expect_true(matched[0] >= 64, "too few dumps");
+endtask
+
+// ---------------------------------------------------------------- pull_in
+// Acquisition-grade starts, up to 240 Hz and 0.4 chip off, on satellites
+// with Doppler drift and a receiver clock 0.8 ppm fast. Every channel must
+// lock. The FLL's pull-in range ends at 250 Hz for 1 ms integrations, so the
+// largest error stays just inside it. Half the channels run a third-order PLL
+// with a second-order DLL. Four blocks make a millisecond at the low rate.
+task automatic test_pull_in();
+  longint unsigned done, target;
+  real ferr[6] = '{240.0, -240.0, 180.0, -220.0, 240.0, -140.0};
+  real cerr[6] = '{0.4, -0.4, 0.3, -0.35, -0.4, 0.25};
+  select_front_end(1'b1);
+  mgb_fe_set_clock(u_fe_fast.handle, 0.8);
+  add_hw_sats(6, 45.0, 4.0);
+  void'(mgb_fe_sat_dynamics(fe_handle, 2, -1200.0, 2.0, 0.5, -1));
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  for (int k = 0; k < 6; k++) begin
+    commit_hw(3 * k + 1, k, hw_prns[k], target, ferr[k], cerr[k], 1, (k % 2) ? ProfileThird : ProfilePullIn);
+    watch_lock(3 * k + 1, k);
+  end
+  set_epochs(1'b1, 512 * (target + 4) + 203, 2048);
+  lock_from_sample = 512 * (target + 1200);
+  run_checked(test_blocks(1800));
+  finish_checked();
+  check_final_status(45.0);
+  note($sformatf("pull-in: %0d measurements checked, worst phase %0.3f cycles, worst code %0.3f chips",
+                 meas_checked, worst_phase, worst_code));
+  expect_true(meas_checked > 6 * 100, "too few measurements checked for lock");
+endtask
+
+// ---------------------------------------------------------------- hw_epoch_edge
+// At zero Doppler a C/A period is exactly four blocks at the low rate, so a
+// tracked satellite keeps its code epoch on one block offset: the last
+// sample, the first, and between lanes. Measurement epochs land there too.
+task automatic test_hw_epoch_edge();
+  longint unsigned done, target;
+  int offsets[4] = '{511, 0, 8 * 17 + 5, 8 * 40 + 3};
+  select_front_end(1'b1);
+  for (int k = 0; k < 4; k++) begin
+    // the epoch falls a fifth of a sample after the crossing
+    add_ca_sat(k, hw_prns[k], 0.0, 48.0, 1023.0 - 0.5 * offsets[k] + 0.1 + 256.0 * k, 0.0);
+  end
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  for (int k = 0; k < 4; k++) begin
+    commit_hw(k, k, hw_prns[k], target, 15.0, 0.05, 1, ProfileTrack);
+    watch_lock(k, k);
+  end
+  set_epochs(1'b1, 512 * (target + 8) + 511, 2048 * 3 + 512 + 0);
+  lock_from_sample = 512 * (target + 600);
+  run_checked(test_blocks(1000));
+  finish_checked();
+  count_edge_dumps(offsets);
+  check_final_status(48.0);
+endtask
+
+function automatic void count_edge_dumps(int offsets[4]);
+  int hits[4];
+  foreach (dumps_kept[k]) begin
+    int c = int'(dumps_kept[k].header.channel);
+    if (c < 4 && int'(dumps_kept[k].beat1 % 512) == offsets[c]) hits[c]++;
+  end
+  for (int c = 0; c < 4; c++) begin
+    note($sformatf("channel %0d: %0d dumps at block offset %0d", c, hits[c], offsets[c]));
+    expect_true(hits[c] > 50, $sformatf("channel %0d: too few dumps at block offset %0d", c, offsets[c]));
+  end
+endfunction
+
+// ---------------------------------------------------------------- hw_rate_epoch
+// A 255-chip code at the C/A chip rate has an epoch nearly every block, so
+// the rates from a dump apply in a block that holds a code epoch. With two
+// periods an integration lasts about two blocks. A measurement epoch sits in
+// every block as well.
+task automatic test_hw_rate_epoch();
+  longint unsigned done, target;
+  mgb_signal_t s;
+  int with_epoch = 0;
+  select_front_end(1'b1);
+  for (int k = 0; k < 3; k++) begin
+    void'(mgb_fe_sat_lfsr(fe_handle, k, 8, 32'hb8, 32'(1 + 17 * k), 0, 0, 0, 0, 0, 255));
+    void'(mgb_fe_sat_signal(fe_handle, k, 50.0, CaChipRate, 10.0 + 70.0 * k, 0.2 * k, 0, 1 << 30));
+    void'(mgb_fe_sat_dynamics(fe_handle, k, 600.0 - 500.0 * k, 1.0, 0.0, -1));
+  end
+  hw_bring_up(1'b1);
+  s = '0;
+  s.code_length = 255;
+  s.lfsr1_length = 8;
+  s.lfsr1_taps = 32'hb8;
+  set_signal(1, s);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  for (int k = 0; k < 3; k++) begin
+    mgb_commit_req_t req;
+    truth_t t = truth_at(k, 512 * target);
+    req = '0;
+    req.op = CommitAdd;
+    req.channel = 6'(2 * k);
+    req.start = 1'b1;
+    req.target = 55'(target);
+    req.cfg = hw_cfg(1, 2, ProfileHalf);
+    req.cfg.signal = 3'd1;
+    req.cfg.lfsr1_init = 32'(1 + 17 * k);
+    req.cfg.lfsr2_init = '0;
+    req.track.code_index = 24'($rtoi($floor(t.code_phase)));
+    req.track.code_frac = 32'(longint'((t.code_phase - $floor(t.code_phase)) * 4294967296.0));
+    req.track.code_rate = code_rate_of(t.code_rate, fs_model);
+    req.track.carrier_rate = carrier_rate_of(t.doppler + 20.0, fs_model);
+    req.track.carrier_phase = 64'(longint'(frac_of(t.carrier_phase + 0.05) * 4294967296.0));
+    req.track.int_count = 8'd2;
+    model.fill_lfsr(req);
+    wait_commit_room();
+    commit_channel(req);
+  end
+  set_epochs(1'b1, 512 * (target + 4) + 77, 512);
+  run_checked(test_blocks(600));
+  finish_checked();
+  // dumps whose next block holds a code epoch of the same channel
+  foreach (dumps_kept[k]) begin
+    longint unsigned next_epoch = dumps_kept[k].beat1 + 510;
+    if (next_epoch / 512 == dumps_kept[k].beat1 / 512 + 1) with_epoch++;
+  end
+  note($sformatf("%0d dumps, %0d with a code epoch in the block their rates apply in", dumps_kept.size(), with_epoch));
+  expect_true(with_epoch > 50, "too few rate updates in a block with a code epoch");
+  expect_true(matched[1] > 300, "too few measurements");
+endtask
+
+// ---------------------------------------------------------------- hw_handover
+// A locked hardware-loop channel is handed to another PRN at another Doppler
+// by a commit and must lock on it (R2). Until its first dump after the commit
+// the channel reports the state of a loop-init, which holds nothing of the old
+// track. A channel started right after reset has no earlier loop state either.
+task automatic test_hw_handover();
+  longint unsigned done, target, handover;
+  int init_seen = 0;
+  select_front_end(1'b1);
+  add_hw_sats(4, 46.0, 1.5);
+  void'(mgb_fe_sat_dynamics(fe_handle, 0, 3000.0, 1.0, 0.0, -1));
+  void'(mgb_fe_sat_dynamics(fe_handle, 3, -4000.0, -1.0, 0.0, -1));
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  commit_hw(7, 0, hw_prns[0], target, 30.0, 0.1, 1, ProfileTrack);
+  commit_hw(8, 1, hw_prns[1], target, 200.0, 0.3, 1, ProfilePullIn);
+  watch_lock(7, 0);
+  watch_lock(8, 1);
+  set_epochs(1'b1, 512 * (target + 4) + 5, 2048);
+  lock_from_sample = 512 * (target + 1000);
+  run_checked(test_blocks(1200));
+  // hand channel 7 over to satellite 3 with an acquisition-grade estimate
+  read_block_index(done);
+  handover = done + 6;
+  meas_channel_sat[7] = -1;
+  commit_hw(7, 3, hw_prns[3], handover, -150.0, 0.3, 1, ProfilePullIn);
+  run_checked(8);
+  watch_lock(7, 3);
+  lock_from_sample = 512 * (handover + 1200);
+  run_checked(test_blocks(1500));
+  finish_checked();
+  // a channel's first boundary after a commit makes no dump, so the
+  // measurements up to its first dump show the loop-init state
+  foreach (meas_kept[k]) begin
+    mgb_record_t rec = meas_kept[k];
+    if (rec.header.channel != 7 || rec.beat1 < 512 * handover || rec.beat1 >= 512 * (handover + 4)) continue;
+    init_seen++;
+    if (rec.beat6 != 0) fail($sformatf("channel 7 loop status %016h right after the handover, expected the cleared state",
+                                       rec.beat6));
+  end
+  expect_true(init_seen > 0, "no measurement of channel 7 right after the handover");
+  check_final_status(46.0);
+endtask
+
+// ---------------------------------------------------------------- hw_fe_overflow
+// The crossing overflows twice during FLL pull-in, so blocks are lost and
+// dumps come out invalid. The short path must keep the FLL from using a
+// stale reference, and every channel must still lock (R5).
+task automatic test_hw_fe_overflow();
+  longint unsigned done, target, first, last;
+  select_front_end(1'b1);
+  add_hw_sats(4, 45.0, 2.0);
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  for (int k = 0; k < 4; k++) begin
+    commit_hw(k, k, hw_prns[k], target, (k % 2) ? -200.0 : 200.0, 0.2, 1, ProfilePullIn);
+    watch_lock(k, k);
+  end
+  set_epochs(1'b1, 512 * (target + 4) + 17, 2048);
+  for (int n = 0; n < 2; n++) begin
+    run_checked(24 + 40 * n);
+    first = fe_samples();
+    core_gate = 1'b1;
+    fe_cycles(700 + 900 * n);
+    core_gate = 1'b0;
+    last = fe_samples();
+    allow_lost(model_epoch, first / 512 - 1, last / 512 + 8);
+  end
+  lock_from_sample = 512 * (target + 1400);
+  run_checked(test_blocks(1800));
+  finish_checked();
+  expect_counter(RegFifoDrops, "FIFO_DROPS", 1'b1);
+  expect_true(blocks_lost > 0, "no block lost in the overflows");
+  check_invalid_dumps();
+  check_final_status(45.0);
+endtask
+
+function automatic void check_invalid_dumps();
+  int invalid = 0;
+  foreach (dumps_kept[k]) if (dumps_kept[k].header.flags[DumpFlagInvalid]) invalid++;
+  note($sformatf("%0d invalid dumps through the short path", invalid));
+  expect_true(invalid >= 4, "too few invalid dumps");
+endfunction
+
+// ---------------------------------------------------------------- hw_data_bit
+// Integrations of four and five code periods whose boundaries sit one and two
+// periods after the bit edges, so a data bit flips inside many of them. The
+// loops must hold lock, bit sync must be declared with a realigning command,
+// and the data bits must match the transmitted ones.
+task automatic commit_off_edge(int channel, int sat, int periods, int offset, int profile,
+                               longint unsigned target);
+  mgb_commit_req_t req;
+  truth_t t = truth_at(sat, 512 * target);
+  longint unsigned next_epoch = longint'($ceil(t.chips / 1023.0));
+  int count = 1;
+  // the boundary epoch m satisfies m mod periods == offset
+  while (((next_epoch + count - 1) % periods) != offset) count++;
+  req = '0;
+  req.op = CommitAdd;
+  req.channel = 6'(channel);
+  req.start = 1'b1;
+  req.target = 55'(target);
+  req.cfg = hw_cfg(hw_prns[sat], periods, profile);
+  req.track = track_for(sat, target, 10.0, 0.05, 0.05);
+  req.track.int_count = 8'(count);
+  model.fill_lfsr(req);
+  wait_commit_room();
+  commit_channel(req);
+endtask
+
+task automatic test_hw_data_bit();
+  longint unsigned done, target;
+  int straddles = 0;
+  int aligns[int];
+  select_front_end(1'b1);
+  add_hw_sats(2, 50.0, 0.5);
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  commit_off_edge(0, 0, 4, 1, ProfileFour, target);
+  commit_off_edge(1, 1, 5, 2, ProfileFive, target);
+  watch_lock(0, 0);
+  watch_lock(1, 1);
+  set_epochs(1'b1, 512 * (target + 4) + 300, 2048);
+  lock_from_sample = 512 * (target + 2400);
+  cmd_watch = 1'b1;
+  run_checked(test_blocks(4000));
+  cmd_watch = 1'b0;
+  finish_checked();
+  foreach (cmds_seen[k]) begin
+    int c = int'(cmds_seen[k].cmd.channel);
+    if (!cmds_seen[k].cmd.align) continue;
+    aligns[c] = aligns.exists(c) ? aligns[c] + 1 : 1;
+    // with the period count dividing the bit period the count restarts unmoved
+    if (int'(cmds_seen[k].cmd.int_count) != (c == 0 ? 4 : 5))
+      fail($sformatf("channel %0d: realigning command with int_count %0d", c, cmds_seen[k].cmd.int_count));
+  end
+  foreach (dumps_kept[k]) begin
+    mgb_record_t rec = dumps_kept[k];
+    int c = int'(rec.header.channel);
+    int periods = c == 0 ? 4 : 5;
+    if (rec.header.flags != 0 || rec.beat1 < 512 * target + periods * 2048) continue;
+    if (truth_at(c, rec.beat1 - periods * 2046).data != truth_at(c, rec.beat1 - 2).data) straddles++;
+  end
+  note($sformatf("%0d dumps hold a data-bit transition", straddles));
+  expect_true(straddles > 20, "too few integrations held a data-bit transition");
+  for (int c = 0; c < 2; c++) begin
+    expect_true(aligns.exists(c), $sformatf("channel %0d: no realigning command at bit sync", c));
+    check_data_bits(c, c, 1'b0);
+  end
+  check_final_status(50.0);
+endtask
+
+// ---------------------------------------------------------------- hw_mode_switch
+// A channel tracks by host commands while its satellite drifts away from the
+// committed rates, then moves to hardware loops with a dump in flight and
+// must keep lock from its current rates. Later it goes back to software
+// loops with a dump in flight, whose command comes back stale. Refusals of
+// the loop-mode register are checked on the way.
+task automatic test_hw_mode_switch();
+  longint unsigned done, target, now;
+  bit [31:0] status;
+  int c = 2;
+  select_front_end(1'b1);
+  add_hw_sats(2, 47.0, 0.0);
+  void'(mgb_fe_sat_dynamics(fe_handle, 0, -1500.0, 20.0, 0.0, -1));
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  commit_hw(c, 0, hw_prns[0], target, 2.0, 0.02, 1, ProfileTrack, 1'b0, 0.03);
+  commit_hw(5, 1, hw_prns[1], target, 20.0, 0.05, 1, ProfileTrack);
+  loops[c].active = 1'b1;
+  loops[c].sat = 0;
+  loops[c].freq = truth_at(0, 512 * target).doppler + 2.0;
+  loops[c].freq_int = loops[c].freq;
+  watch_lock(c, 0);
+  watch_lock(5, 1);
+  set_epochs(1'b1, 512 * (target + 4) + 301, 2048);
+  set_loop_mode(9, 1'b1, AxilSlvErr);
+  lock_from_sample = 512 * (target + 640);
+  // software loops for 400 ms, the Doppler moves 8 Hz
+  while (last_block_done < target + 1600) begin
+    run_blocks(1);
+    seen_dumps_to_loops(c);
+    loop_update();
+    take_loop_records();
+  end
+  loops[c].active = 1'b0;
+  do begin
+    run_blocks(1);
+    take_loop_records();
+    read_block_index(now);
+  end while (loops[c].pending_target > now);
+  issue_command(5, carrier_rate_of(0.0, fs_model), code_rate_of(CaChipRate, fs_model), now + 3, 1'b0,
+                AxilSlvErr);
+  // to hardware loops with a dump of the channel in the loop engine
+  switch_in_flight(c, 1'b1);
+  set_loop_mode(c, 1'b1, AxilSlvErr);
+  run_checked(8);
+  reg_read(RegChanStatusBase + 16'(4 * c), status);
+  expect_true(status[ChanStatusHwLoopBit], "CHAN_STATUS.HW_LOOP low after the change to hardware loops");
+  run_checked(test_blocks(1200));
+  // and back, again with a dump in flight
+  switch_in_flight(c, 1'b0);
+  run_checked(8);
+  reg_read(RegChanStatusBase + 16'(4 * c), status);
+  expect_true(!status[ChanStatusHwLoopBit], "CHAN_STATUS.HW_LOOP high after the change to software loops");
+  meas_channel_sat[c] = -1;
+  run_checked(40);
+  finish_checked();
+  expect_true(mode_changes_posted == 2, $sformatf("%0d loop-mode changes reached the model, expected 2",
+                                                  mode_changes_posted));
+  check_mode_events(c);
+  check_rate_after_switch(c, 0);
+endtask
+
+// The first hardware-loop measurement runs near the satellite's Doppler, not
+// at the committed rate
+function automatic void check_rate_after_switch(int c, int sat);
+  longint unsigned from = '1;
+  foreach (seen_events[k])
+    if (int'(seen_events[k].header.channel) == c && seen_events[k].beat2[7:0] == EvLoopMode &&
+        seen_events[k].beat3[0] && from == '1)
+      from = 512 * seen_events[k].beat1;
+  foreach (meas_kept[k]) begin
+    mgb_record_t rec = meas_kept[k];
+    real rate_hz, truth_hz;
+    if (int'(rec.header.channel) != c || rec.beat1 < from) continue;
+    rate_hz = real'($signed(rec.beat3[31:0])) / 4294967296.0 * fs_model;
+    truth_hz = truth_at(sat, rec.beat1).doppler;
+    note($sformatf("channel %0d: first hardware-loop measurement at %0.2f Hz, satellite at %0.2f Hz", c, rate_hz,
+                   truth_hz));
+    expect_true(fabs(rate_hz - truth_hz) < 3.0, "the change to hardware loops did not start from the current rates");
+    return;
+  end
+  fail($sformatf("channel %0d: no measurement after the change to hardware loops", c));
+endfunction
+
+// Writes LOOP_MODE as soon as a dump of the channel leaves the correlator
+task automatic switch_in_flight(int c, bit hw);
+  int unsigned tries = 0;
+  do begin
+    @(dump_item_seen);
+    tries++;
+  end while (dump_item_channel != c && tries < 100000);
+  if (dump_item_channel != c) fail($sformatf("no dump of channel %0d seen", c));
+  set_loop_mode(c, hw);
+endtask
+
+// Dumps of the software-loop channel go to the host loop of the older tests
+function automatic void seen_dumps_to_loops(int c);
+  mgb_record_t keep[$];
+  while (seen_dumps.size() > 0) begin
+    mgb_record_t rec = seen_dumps.pop_front();
+    dumps_kept.push_back(rec);
+    if (int'(rec.header.channel) == c) keep.push_back(rec);
+  end
+  seen_dumps = keep;
+endfunction
+
+function automatic void check_mode_events(int c);
+  int changes = 0;
+  int stale = 0;
+  foreach (seen_events[k]) begin
+    if (int'(seen_events[k].header.channel) != c) continue;
+    if (seen_events[k].beat2[7:0] == EvLoopMode) changes++;
+    if (seen_events[k].beat2[7:0] == EvCommandStale) stale++;
+  end
+  note($sformatf("channel %0d: %0d loop-mode events, %0d stale commands", c, changes, stale));
+  expect_true(changes == 2, "loop-mode events missing");
+endfunction
+
+// ---------------------------------------------------------------- bit_sync
+// Bit sync and data bits against the front-end truth, with one code period
+// per integration. After sync the bit position of every dump is the edge
+// exactly when the dump's boundary is a true bit edge, and the data bits
+// equal the transmitted ones or all their complements (the Costas
+// ambiguity).
+task automatic test_bit_sync();
+  longint unsigned done, target;
+  select_front_end(1'b1);
+  add_hw_sats(3, 45.0, 1.0);
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  for (int k = 0; k < 3; k++) begin
+    commit_hw(k + 10, k, hw_prns[k], target, 25.0 - 20.0 * k, 0.1, 1, ProfileTrack);
+    watch_lock(k + 10, k);
+  end
+  set_epochs(1'b1, 512 * (target + 4) + 129, 2048);
+  lock_from_sample = 512 * (target + 800);
+  run_checked(test_blocks(4000));
+  finish_checked();
+  for (int k = 0; k < 3; k++) check_data_bits(k + 10, k, 1'b1);
+  check_final_status(45.0);
+endtask
+
+// Walks the measurements of a channel with the boundary of the dump each one
+// reports on, the latest in its block or before
+function automatic void check_data_bits(int c, int sat, bit check_edge);
+  longint unsigned bounds[$];
+  int di = 0;
+  int last_count = -1;
+  int agree = 0, disagree = 0, invalid = 0, edges = 0, edge_errors = 0;
+  bit synced = 1'b0;
+  foreach (dumps_kept[k]) if (int'(dumps_kept[k].header.channel) == c) bounds.push_back(dumps_kept[k].beat1);
+  foreach (meas_kept[k]) begin
+    mgb_record_t m = meas_kept[k];
+    longint unsigned d;
+    if (int'(m.header.channel) != c || bounds.size() == 0) continue;
+    while (di + 1 < bounds.size() && bounds[di + 1] / 512 <= m.beat1 / 512) di++;
+    if (bounds[di] / 512 > m.beat1 / 512) continue;
+    d = bounds[di];
+    if (!status_bit_sync(m)) begin
+      if (synced) fail($sformatf("channel %0d lost bit sync at sample %0d", c, m.beat1));
+      last_count = status_bit_count(m);
+      continue;
+    end
+    synced = 1'b1;
+    if (check_edge) begin
+      bit at_edge = status_bit_position(m) == status_bit_edge(m);
+      edges += at_edge;
+      if (at_edge != bit_edge_at(sat, d)) begin
+        edge_errors++;
+        if (edge_errors <= 5)
+          fail($sformatf("channel %0d: boundary at sample %0d with bit position %0d and edge %0d, truth %s a bit edge",
+                         c, d, status_bit_position(m), status_bit_edge(m), bit_edge_at(sat, d) ? "has" : "has no"));
+      end
+    end
+    if (last_count >= 0 && status_bit_count(m) != last_count) begin
+      // the bit that closed at this boundary, judged at its middle
+      truth_t t = truth_at(sat, d - 10 * 2048);
+      if (status_bit_count(m) != ((last_count + 1) % 256))
+        fail($sformatf("channel %0d: bit count jumps from %0d to %0d", c, last_count, status_bit_count(m)));
+      if (!status_data_valid(m)) invalid++;
+      else if (status_data_bit(m) == t.data) agree++;
+      else disagree++;
+    end
+    last_count = status_bit_count(m);
+  end
+  note($sformatf("channel %0d: %0d data bits, %0d agree with the truth, %0d complemented, %0d marked bad, %0d edges",
+                 c, agree + disagree + invalid, agree, disagree, invalid, edges));
+  expect_true(synced, $sformatf("channel %0d: no bit sync", c));
+  expect_true(agree + disagree >= 40, $sformatf("channel %0d: too few data bits", c));
+  expect_true(agree == 0 || disagree == 0, $sformatf("channel %0d: data bits wrong", c));
+  if (check_edge) expect_true(edges >= 40, $sformatf("channel %0d: too few bit edges seen", c));
+endfunction
+
+// A bit edge lies between the sample before and the sample itself
+function automatic bit bit_edge_at(int sat, longint unsigned n);
+  truth_t previous = truth_at(sat, n - 1);
+  truth_t here = truth_at(sat, n);
+  return $floor(here.chips / CaChipsPerBit) != $floor(previous.chips / CaChipsPerBit);
+endfunction
+
+// ---------------------------------------------------------------- loss_of_lock
+// The signal of a locked channel is removed. Its lock flags must drop and
+// its C/N0 report must fall, while the other channel keeps lock.
+task automatic test_loss_of_lock();
+  longint unsigned done, target, removed;
+  bit pll_after = 1'b1, code_after = 1'b1;
+  real cn0_after = 99.0;
+  select_front_end(1'b1);
+  add_hw_sats(2, 45.0, 0.0);
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  commit_hw(4, 0, hw_prns[0], target, 20.0, 0.1, 1, ProfileTrack);
+  commit_hw(6, 1, hw_prns[1], target, -20.0, 0.1, 1, ProfileTrack);
+  watch_lock(4, 0);
+  watch_lock(6, 1);
+  set_epochs(1'b1, 512 * (target + 4) + 64, 2048);
+  lock_from_sample = 512 * (target + 800);
+  run_checked(test_blocks(1200));
+  void'(mgb_fe_sat_enable(fe_handle, 0, 0));
+  read_block_index(removed);
+  meas_channel_sat[4] = -1;
+  run_checked(test_blocks(1600));
+  finish_checked();
+  foreach (meas_kept[k]) begin
+    mgb_record_t rec = meas_kept[k];
+    if (rec.header.channel != 4 || rec.beat1 < 512 * (removed + 1200)) continue;
+    pll_after &= status_pll_lock(rec);
+    code_after &= status_code_lock(rec);
+    if (status_cn0(rec) < cn0_after) cn0_after = status_cn0(rec);
+  end
+  note($sformatf("signal removed at block %0d: lowest C/N0 report after 300 ms %0.2f dB-Hz", removed, cn0_after));
+  expect_true(!pll_after, "PLL lock still reported 300 ms after the signal was removed");
+  expect_true(!code_after, "code lock still reported 300 ms after the signal was removed");
+  expect_true(cn0_after < 35.0, "C/N0 report did not fall after the signal was removed");
+  meas_channel_sat[4] = -1;
+  check_final_status(45.0);
+endtask
+
+// ---------------------------------------------------------------- jitter
+// PLL phase jitter of a 15 Hz loop and DLL code jitter of a 1 Hz loop with
+// half-chip spacing at 45 dB-Hz, against thermal-noise theory (Kaplan and
+// Hegarty, Understanding GPS: Principles and Applications, 2nd edition,
+// section 5.6, PLL thermal noise and the noncoherent early-late DLL):
+//   PLL: sigma^2 = Bn / (C/N0) * (1 + 1 / (2 T C/N0))               rad^2
+//   DLL: sigma^2 = Bn D / (2 C/N0) * (1 + 2 / (T C/N0 (2 - D)))     chips^2
+// Data bits are off so that only thermal noise remains. Errors are taken at
+// every millisecond from the measurement records against the front-end
+// truth, each channel's mean removed. The statistical error of an estimate
+// comes from the spread of its batch variances.
+real jitter_phase[MaxChannels][$];
+real jitter_code[MaxChannels][$];
+longint unsigned jitter_from = '1;
+
+function automatic void take_jitter_records();
+  while (seen_meas.size() > 0) begin
+    mgb_record_t rec = seen_meas.pop_front();
+    int c = int'(rec.header.channel);
+    int sat = meas_channel_sat[c];
+    truth_t t;
+    real e, ce;
+    meas_kept.push_back(rec);
+    check_lock(rec);
+    if (sat < 0 || rec.beat1 < jitter_from) continue;
+    t = truth_at(sat, rec.beat1);
+    e = t.carrier_phase - real'(rec.beat2[31:0]) / 4294967296.0;
+    e = e - 0.5 * $floor(2.0 * e + 0.5);
+    ce = t.code_phase - (real'(rec.beat4[55:32]) + real'(rec.beat4[31:0]) / 4294967296.0);
+    if (ce > 511.5) ce -= 1023.0;
+    if (ce < -511.5) ce += 1023.0;
+    jitter_phase[c].push_back(2.0 * 3.14159265358979 * e);
+    jitter_code[c].push_back(ce);
+  end
+  while (seen_dumps.size() > 0) void'(seen_dumps.pop_front());
+endfunction
+
+// Pooled variance about each channel's mean, and the relative standard error
+// of the standard deviation from batch variances
+function automatic void jitter_estimate(bit code, int batch, output real sigma, output real rel_error,
+                                        output int samples);
+  real vars[$];
+  real total = 0.0, spread = 0.0, mean_var;
+  samples = 0;
+  for (int c = 0; c < MaxChannels; c++) begin
+    int n = code ? jitter_code[c].size() : jitter_phase[c].size();
+    real mean = 0.0;
+    if (n < batch) continue;
+    for (int k = 0; k < n; k++) mean += code ? jitter_code[c][k] : jitter_phase[c][k];
+    mean /= n;
+    for (int b = 0; b + batch <= n; b += batch) begin
+      real v = 0.0;
+      for (int k = b; k < b + batch; k++) begin
+        real x = (code ? jitter_code[c][k] : jitter_phase[c][k]) - mean;
+        v += x * x;
+      end
+      vars.push_back(v / batch);
+      samples += batch;
+    end
+  end
+  if (vars.size() < 2) begin
+    sigma = 0.0;
+    rel_error = 1.0;
+    return;
+  end
+  foreach (vars[k]) total += vars[k];
+  mean_var = total / vars.size();
+  foreach (vars[k]) spread += (vars[k] - mean_var) ** 2;
+  spread = $sqrt(spread / (vars.size() - 1));
+  sigma = $sqrt(mean_var);
+  rel_error = 0.5 * spread / $sqrt(real'(vars.size())) / mean_var;
+endfunction
+
+task automatic run_jitter(int channels, longint unsigned settle_blocks, longint unsigned blocks, bit full);
+  longint unsigned done, target;
+  real cn0 = 45.0;
+  real c = 10.0 ** (cn0 / 10.0);
+  real t_int = 1.0e-3;
+  real pll_theory = $sqrt(15.0 / c * (1.0 + 1.0 / (2.0 * t_int * c)));
+  real dll_theory = $sqrt(1.0 * 0.5 / (2.0 * c) * (1.0 + 2.0 / (t_int * c * (2.0 - 0.5))));
+  real pll_sigma, pll_error, dll_sigma, dll_error;
+  int pll_n, dll_n;
+  select_front_end(1'b1);
+  add_hw_sats(channels, cn0, 0.0, 1'b0);
+  hw_bring_up(1'b1);
+  clear_lock_watch();
+  read_block_index(done);
+  target = done + 6;
+  for (int k = 0; k < channels; k++) begin
+    commit_hw(k, k, hw_prns[k], target, 3.0, 0.03, 1, ProfileJitter, 1'b1, 0.02);
+    watch_lock(k, k);
+  end
+  set_epochs(1'b1, 512 * (target + 4) + 211, 2048);
+  lock_from_sample = 512 * (target + 400);
+  jitter_from = 512 * (target + settle_blocks);
+  while (last_block_done < target + settle_blocks + blocks) begin
+    run_blocks(4);
+    take_jitter_records();
+  end
+  finish_stream();
+  take_jitter_records();
+  jitter_estimate(1'b0, 250, pll_sigma, pll_error, pll_n);
+  jitter_estimate(1'b1, 2000, dll_sigma, dll_error, dll_n);
+  $display("JITTER pll_rad=%0.5f theory_rad=%0.5f ratio=%0.3f stat_error=%0.3f samples=%0d", pll_sigma,
+           pll_theory, pll_sigma / pll_theory, pll_error, pll_n);
+  $display("JITTER dll_chips=%0.6f theory_chips=%0.6f ratio=%0.3f stat_error=%0.3f samples=%0d", dll_sigma,
+           dll_theory, dll_sigma / dll_theory, dll_error, dll_n);
+  check_final_status(cn0);
+  expect_true(meas_checked > channels * 100, "too few measurements checked for lock");
+  if (full) begin
+    expect_true(pll_error < 0.07, $sformatf("PLL jitter estimate has a statistical error of %0.3f", pll_error));
+    expect_true(dll_error < 0.07, $sformatf("DLL jitter estimate has a statistical error of %0.3f", dll_error));
+    expect_true(fabs(pll_sigma / pll_theory - 1.0) <= 0.2, "PLL phase jitter more than 20% from theory");
+    expect_true(fabs(dll_sigma / dll_theory - 1.0) <= 0.2, "DLL code jitter more than 20% from theory");
+  end
+endtask
+
+// Lock and bit-exactness only, about 0.5 s of signal
+task automatic test_jitter_short();
+  run_jitter(4, 1200, test_blocks(800), 1'b0);
+endtask
+
+// 2 s to settle and 8 s measured on eight channels (make jitter)
+task automatic test_jitter();
+  watchdog_core = 64'd200_000_000;
+  watchdog_fe = 64'd100_000_000;
+  run_jitter(8, 8000, test_blocks(32000), 1'b1);
+endtask
+
+// ---------------------------------------------------------------- dispatch
+function automatic bit is_loop_test(string name);
+  case (name)
+    "loop_latency_64", "meas_latency_hw", "pull_in", "hw_epoch_edge", "hw_rate_epoch", "hw_handover",
+    "hw_fe_overflow", "hw_data_bit", "hw_mode_switch", "bit_sync", "loss_of_lock", "jitter_short",
+    "jitter":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+task automatic run_loop_test(string name);
+  case (name)
+    "loop_latency_64": test_loop_latency_64();
+    "meas_latency_hw": test_meas_latency_hw();
+    "pull_in": test_pull_in();
+    "hw_epoch_edge": test_hw_epoch_edge();
+    "hw_rate_epoch": test_hw_rate_epoch();
+    "hw_handover": test_hw_handover();
+    "hw_fe_overflow": test_hw_fe_overflow();
+    "hw_data_bit": test_hw_data_bit();
+    "hw_mode_switch": test_hw_mode_switch();
+    "bit_sync": test_bit_sync();
+    "loss_of_lock": test_loss_of_lock();
+    "jitter_short": test_jitter_short();
+    "jitter": test_jitter();
+    default: fail($sformatf("unknown loop test %s", name));
+  endcase
+endtask

@@ -1,0 +1,273 @@
+// Formal harness for sample conservation through mgb_ingest
+//
+// Both domains run on one clock here, because the crossing has its own proof
+// with free clocks. A local sample counter stands in for the timebase, and the
+// correlator side is free except that it releases only slots it holds. We
+// watch one block, chosen by the solver, and check it against the ring writes
+// seen on the word stream and the block events taken by the correlator.
+module mgb_ingest_formal
+  import mgb_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_raw_ni,
+    input logic                 fe_rst_raw_ni,
+    input logic                 fe_valid_i,
+    input logic [          7:0] fe_skip_i,
+    input logic                 block_ready_i,
+    input logic                 release_valid_i,
+    input logic [SlotWidth-1:0] release_slot_i,
+    input logic                 ring_req_valid_i,
+    input logic [RingAddrWidth-1:0] ring_addr_i
+);
+
+  localparam mgb_cfg_t Cfg = '{
+      NumChannels: 2,
+      NumCommits: 1,
+      RingSlots: 4,
+      CdcDepth: 4,
+      RecordQueueDepth: 4,
+      MaxBursts: 1,
+      CodeMemWords: 1,
+      NumSignals: 1
+  };
+  localparam int unsigned Slots = 2 ** SlotWidth;
+
+  typedef logic [BlockIndexWidth-1:0] block_index_t;
+
+  // Start in reset
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_raw_ni);
+      assume (!fe_rst_raw_ni);
+    end
+  end
+
+  // Resets as the top level releases them
+  logic rst_n;
+  logic fe_rst_n;
+  logic timebase_rst_n;
+
+  mgb_reset_sync u_core_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_raw_ni),
+      .rst_no(rst_n)
+  );
+
+  mgb_reset_sync u_fe_reset (
+      .clk_i (clk_i),
+      .rst_ni(fe_rst_raw_ni),
+      .rst_no(fe_rst_n)
+  );
+
+  mgb_reset_sync u_timebase_reset (
+      .clk_i (clk_i),
+      .rst_ni(fe_rst_n),
+      .rst_no(timebase_rst_n)
+  );
+
+  // Sample counter of the timebase
+  // The counter may skip ahead by up to 255 samples at each accepted sample.
+  // The real counter, which steps by one, is one of these sequences, and the
+  // skips let a short trace fill a block from two samples a word.
+  logic                        fe_accept;
+  logic [SampleIndexWidth-1:0] fe_index_q;
+
+  assign fe_accept = fe_valid_i && timebase_rst_n;
+
+  always_ff @(posedge clk_i or negedge timebase_rst_n) begin
+    if (!timebase_rst_n) begin
+      fe_index_q <= '0;
+    end else if (fe_accept) begin
+      fe_index_q <= fe_index_q + 1'b1 + SampleIndexWidth'(fe_skip_i);
+    end
+  end
+
+  // No wrap of the 64-bit count
+  always_comb begin
+    assume (fe_index_q[SampleIndexWidth-1:SampleIndexWidth-2] == '0);
+  end
+
+  // Design under proof
+  logic          block_valid;
+  mgb_block_t    block;
+  logic          ring_req_ready;
+  mgb_ring_req_t ring_req;
+  logic          ring_rsp_valid;
+  mgb_ring_rsp_t ring_rsp;
+  logic          word_valid;
+  mgb_word_t     word;
+  logic          fifo_drop;
+  logic          block_lost;
+  logic          slot_busy;
+  logic          fe_restart;
+  logic          fe_running;
+  logic [SampleIndexWidth-1:0] sample_index;
+
+  assign ring_req.addr = ring_addr_i;
+
+  mgb_ingest #(
+      .Cfg(Cfg)
+  ) u_ingest (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .fe_clk_i        (clk_i),
+      .fe_rst_ni       (fe_rst_n),
+      .fe_accept_i     (fe_accept),
+      .fe_index_i      (fe_index_q),
+      .fe_i_i          (SampleCodeWidth'(0)),
+      .fe_q_i          (SampleCodeWidth'(0)),
+      .block_valid_o   (block_valid),
+      .block_ready_i   (block_ready_i),
+      .block_o         (block),
+      .ring_req_valid_i(ring_req_valid_i),
+      .ring_req_ready_o(ring_req_ready),
+      .ring_req_i      (ring_req),
+      .ring_rsp_valid_o(ring_rsp_valid),
+      .ring_rsp_o      (ring_rsp),
+      .release_valid_i (release_valid_i),
+      .release_slot_i  (release_slot_i),
+      .word_valid_o    (word_valid),
+      .word_o          (word),
+      .fifo_drop_o     (fifo_drop),
+      .block_lost_o    (block_lost),
+      .slot_busy_o     (slot_busy),
+      .fe_restart_o    (fe_restart),
+      .fe_running_o    (fe_running),
+      .sample_index_o  (sample_index)
+  );
+
+  logic unused;
+  assign unused = ^{ring_req_ready, ring_rsp_valid, ring_rsp, fifo_drop, block_lost, slot_busy,
+                    fe_running, sample_index};
+
+  // Word stream and block events
+  logic [GroupWidth-1:0] write_word;
+  logic [SlotWidth-1:0] write_slot;
+  block_index_t write_block;
+  logic take;
+  logic take_block;
+
+  assign write_word = word.index[GroupWidth-1:0];
+  assign write_slot = word.index[GroupWidth+SlotWidth-1:GroupWidth];
+  assign write_block = word.index[WordIndexWidth-1:GroupWidth];
+  assign take = block_valid && block_ready_i;
+  assign take_block = take && block.kind != BlockRestart;
+
+  // Slots held by the correlator
+  logic [Slots-1:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (release_valid_i && release_slot_i == SlotWidth'(s)) begin
+          held_q[s] <= 1'b0;
+        end
+        if (take && block.kind == BlockReady && block.slot == SlotWidth'(s)) begin
+          held_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The correlator releases only the slots it holds, and none in reset
+  always_comb begin
+    if (!rst_n) begin
+      assume (!release_valid_i);
+    end
+    if (release_valid_i) begin
+      assume (held_q[release_slot_i]);
+    end
+  end
+
+  // Watched block, any value held for the whole trace
+  block_index_t watch;
+
+  always_ff @(posedge clk_i) begin
+    watch <= watch;
+  end
+
+  logic restart_seen_q;
+  logic [BlockGroups-1:0] watch_written_q;
+  logic watch_clobbered_q;
+  logic watch_reported_q;
+  logic order_seen_q;
+  block_index_t order_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_seen_q <= 1'b0;
+      watch_written_q <= '0;
+      watch_clobbered_q <= 1'b0;
+      watch_reported_q <= 1'b0;
+      order_seen_q <= 1'b0;
+      order_last_q <= '0;
+    end else begin
+      if (fe_restart || (take && block.kind == BlockRestart)) begin
+        restart_seen_q <= 1'b1;
+      end
+      if (word_valid && write_block == watch) begin
+        watch_written_q[write_word] <= 1'b1;
+      end
+      if (word_valid && write_block != watch && write_slot == watch[SlotWidth-1:0]
+          && watch_written_q != '0 && !watch_reported_q) begin
+        watch_clobbered_q <= 1'b1;
+      end
+      if (take_block && block.block == watch) begin
+        watch_reported_q <= 1'b1;
+      end
+      if (take) begin
+        order_seen_q <= block.kind != BlockRestart;
+        order_last_q <= block.block;
+      end
+    end
+  end
+
+  // Properties
+  logic checking;
+  assign checking = rst_n && !restart_seen_q;
+
+  always_comb begin
+    if (rst_n) begin
+      // A ring slot held by the correlator is never written
+      assert (!(word_valid && held_q[write_slot]));
+
+      // Block events in consecutive order, from zero after a restart marker
+      assert (!(take_block && order_seen_q && block.block != order_last_q + 1'b1));
+    end
+
+    if (checking) begin
+      // A ready block had all of its words written into its own slot, and
+      // nothing else was written there before the correlator took it
+      assert (!(take && block.kind == BlockReady && block.block == watch
+                && (watch_written_q != '1 || watch_clobbered_q
+                    || block.slot != watch[SlotWidth-1:0])));
+
+      // Exactly one event per block
+      assert (!(take_block && block.block == watch && watch_reported_q));
+
+      // A block with words in the ring is never passed over without an event
+      assert (!(take_block && block.block > watch && watch_written_q != '0
+                && !watch_reported_q));
+
+      // Nothing written once its block has been reported
+      assert (!(word_valid && write_block == watch && watch_reported_q));
+    end
+  end
+
+  // Reachability
+  // A block reported ready needs at least 128 accepted samples, deeper than
+  // the bounded tasks go.
+  always_comb begin
+    cover (checking && take && block.kind == BlockLost && block.block == watch
+           && watch_written_q != '0);
+  end
+
+endmodule

@@ -4,8 +4,10 @@ A single-band GNSS tracking engine in SystemVerilog for ASAP7 at a 480 MHz
 core clock. It takes 4-bit complex samples at up to 40.96 Msps and
 correlates them for 64 channels of five taps each, with the per-channel
 state held in SRAM between visits. Loops are closed in host software in
-this release, through block-targeted NCO commands. The hardware loop
-engine and the FFT acquisition engine slot in later without a port change.
+this release, through block-targeted NCO commands. An FFT acquisition
+engine beside the tracking path searches a decimated 4 ms snapshot of the
+same sample stream. The hardware loop engine slots in later without a
+port change.
 
 ```
             fe_clk_i domain              |              clk_i domain
@@ -20,6 +22,9 @@ engine and the FFT acquisition engine slot in later without a port change.
                                          |       context RAM)       BOC)
                                          |          |  records
                                          |          v
+                                         |   acquisition ----> record arbiter
+                                         |   (snapshot, FFTs,       |
+                                         |    sums, peaks)          v
  AXI4-Lite slave <-----------------------|--- host registers     record writer --> AXI4 master
  irq_o[3:0] <----------------------------|---                    (queue, 3 rings)
 ```
@@ -42,6 +47,10 @@ engine and the FFT acquisition engine slot in later without a port change.
   NCO commands targeted at a block, generation numbers.
 - Dump, measurement and event records in three memory rings through an
   AXI4 master with 16 outstanding bursts, and interrupts.
+- FFT acquisition of up to 32 codes over up to 64 Doppler bins from a
+  4 ms snapshot decimated to 2.048 Msps, with 2,048-point forward and
+  inverse FFTs, four noncoherent blocks, the four largest peaks and the
+  noise floor per code, reported in registers and event records.
 
 The register map, ports and record layouts are in `doc/interface.rst`,
 the arithmetic in `doc/specification.rst`, and the review of the plan in
@@ -98,13 +107,16 @@ model. The test plan is in `doc/test_plan.rst`.
   9,000 cells in the code generator.
 - `make pnr` has not been run. The synthesized design has about 239,000
   cells, so layout will have to go unit by unit or at reduced sizes.
-- The loop engine and the acquisition engine are not built. Loops close in
-  host software, commits with hardware-loop mode are refused, the word
-  stream and the acquisition port of the code memory are unused, and
-  `irq_o[1]` never rises.
+- The loop engine is not built. Loops close in host software and commits
+  with hardware-loop mode are refused.
+- The acquisition engine's segment search and snapshot dump are not built.
+  A START with SEGMENT set is refused. The engine has no top-level test
+  yet, and the 100-trial detection run and the 30 ms search time have not
+  been measured on the RTL.
 - The throughput target (no block lost over 20 ms at 40.96 Msps with
-  acquisition running) waits for the acquisition engine. CI runs about
-  4 ms of signal at full load (`conservation_long`); `+long` runs longer.
+  acquisition running) is not measured, because no test runs a search
+  under full tracking load. CI runs about 4 ms of signal at full load
+  without acquisition (`conservation_long`); `+long` runs longer.
 - Coverage and the formal proofs of sample conservation and of the
   scheduler's progress bound are not written yet. `make formal` proves the
   crossing only, and takes 5 to 9 minutes, so it is outside CI.

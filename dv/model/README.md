@@ -3,9 +3,12 @@
 The reference model computes, bit for bit, the records that the correlator
 and the code generator produce: dumps, measurements and correlator events,
 as the 64-byte records of the interface document with the sequence number
-left at zero. It is written from the specification alone. The arithmetic
-is in C++ (`mgb_model.cpp`) and the testbenches use it through DPI-C and
-the class `mgb_model_pkg::mgb_model`.
+left at zero. It also holds the loop engine (`mgb_model_loop.cpp`), which
+adds the loop results to the records and returns the NCO commands. It is
+written from the specification and the loop engine specification alone. The
+arithmetic is in C++ (`mgb_model.cpp`, `mgb_model_loop.cpp`) and the
+testbenches use it through DPI-C and the classes `mgb_model_pkg::mgb_model`
+and `mgb_model_pkg::mgb_loop_model`.
 
 The model is driven at the level of the block stream. Host requests posted
 between two `block()` calls count as accepted before the visits of the
@@ -20,7 +23,7 @@ come in any order, because the documents do not order them.
 | Method | Meaning |
 |---|---|
 | `new()`, `reset()` | a model in the state after a core reset |
-| `set_option(option, value)` | `OptBlockLostEvent` (event 7), `OptEpochOffEvent` (a cancelled schedule marked on restart markers and reported in beat 4 of event 9), `OptRestartEvents` (events 3, 6 and 9 of a restart), `OptCheckClosedForm`; all default to 1 |
+| `set_option(option, value)` | `OptBlockLostEvent` (event 7), `OptEpochOffEvent` (a cancelled schedule marked on restart markers and reported in beat 4 of event 9), `OptRestartEvents` (events 3, 6 and 9 of a restart), `OptCheckClosedForm`, `OptLoopStaleEvent` (event 5 for a loop command whose generation is stale); all default to 1. `OptLoopEngine` (default 0) passes every record through the loop engine and applies its commands; with 0 the records are those the correlator makes |
 | `set_signal(entry, mgb_signal_t)` | one signal-table entry |
 | `code_write(word, data, strobes)` | code-memory word `word` (bit address / 32), byte strobes |
 | `commit(mgb_commit_req_t)` | a commit or a cancel; returns `CommitOk`, `CommitBusy`, `CommitFull` or `CommitInvalid` for an add, and 1 when a cancel removed a pending commit |
@@ -33,6 +36,9 @@ come in any order, because the documents do not order them.
 | `block(mgb_block_t)` | processes a ready, lost or restart item, tags it from the schedule and returns the `mgb_block_tag_t` |
 | `block_tagged(mgb_block_tag_t)` | processes an item with a tag given by the caller |
 | `pop(ring, item)`, `peek(ring, position, item)`, `remove(ring, position)`, `pending(ring)` | the expected records; `item` is an `mgb_expect_t` with `record`, `group` (block step) and `channel` (visit, -1 for block-level records) |
+| `set_profile(profile, mgb_loop_profile_t)` | the eight words of a loop profile |
+| `loop_mode_at(channel, hw_loop, block)` | a loop-mode change at the block that the engine's event 11 reported, as `command_at` does for host commands |
+| `hw_loop(index)`, `loop_status(index)` | a channel's loop mode, and the loop status that its next measurement record would carry |
 | `channel(index)` | an `mgb_model_channel_t`: enable, error, accumulating, generation, NCO state, `int_count`, `period_index`, pending commit and command |
 | `clear_error(index)` | clears a channel's error flag (CHAN_ERROR write) |
 | `next_block()` | the block index the model expects next |
@@ -41,10 +47,68 @@ come in any order, because the documents do not order them.
 The C entry points behind the class are the `mgbm_*` functions of
 `mgb_model_dpi.cpp`, each taking the handle returned by `mgbm_new()`.
 
+## Hardware loops in the full model
+
+With `OptLoopEngine` set, the model sends every record of a visit through
+the loop engine in the correlator's order, with the channel's loop mode,
+profile, integration length and rates in the item. A commit sends a
+loop-init item from the committed rates after its truncated dump, whatever
+the new mode. A loop-mode change applies at the start of the visit of the
+block given to `loop_mode_at`: the generation advances, event 11 is
+emitted (detail bit 0 the new mode) and, for a change to hardware loops, a
+loop-init item carries the channel's current rates ahead of the visit's
+dump. A command comes back within the visit that follows its dump, so its
+generation is compared once that visit is done: a stale command is
+dropped and reported as event 5 (`OptLoopStaleEvent`, channel's current
+generation, the block being processed), and a current one with
+`has_command = 1` waits for the channel's next visit, where it replaces
+both rates from sample 0 and, with `align = 1`, the channel's `int_count`.
+A commit discards a waiting loop command and reports it cancelled, as it
+does a host command. Applied loop commands make no event.
+
+Three of these rules are the model's reading of documents that leave them
+open, and the top-level testbench may need options for them: the block
+and ordering of the stale-command event, whether a stale command with
+`has_command = 0` is reported, and the cancel report of a discarded loop
+command.
+
+## Loop engine alone
+
+`mgb_loop_model` is the loop engine with its own 64 channel states, for
+the unit testbench:
+
+| Method | Meaning |
+|---|---|
+| `new()`, `reset()` | every channel's loop state unknown, as after a reset of the engine |
+| `set_profile(profile, mgb_loop_profile_t)` | one profile |
+| `item(mgb_loop_item_t)` | one item in visit order; returns an `mgb_loop_out_t` with the record (`has_record`, `rec`) and the command (`has_command`, `cmd`) that it gives |
+| `state_valid(channel)` | a loop-init has written the channel's state since `reset()` |
+| `warnings()` | a dump of a hardware-loop channel whose state was never initialized |
+
+The arithmetic units (`cordic`, `mac`, `recip_seed`, `recip_newton`,
+`log_level`) and `Loop::status_of` are plain C++ functions in
+`mgb_model_loop.h`, and the C entry points are the `mgbl_*` functions of
+`mgb_model_loop_dpi.cpp`.
+
+One point of the loop engine specification is read as follows. A bit
+completes at every dump whose bit position reaches the edge, short path
+included, and a short path in sync marks the bit bad before that, so such a
+bit leaves with its valid flag clear.
+
 ## Self-checks
 
-`make -C dv/model test` builds the model alone and checks the sine and
-cosine table against its formula, GPS C/A PRN 1 and 2 against the
+`make -C dv/model test` builds the model alone and checks the loop
+engine's tables against the values printed in its specification, the
+CORDIC against `atan2` (angle within 3.7 + 2^16/|v| units of 2^-16 cycle,
+gain within 8/|v|), the MAC's rounding, the reciprocal seed and Newton
+step over every mantissa against the specification's bounds, the
+logarithm against 0.557 units, the Costas, FLL and early-minus-late
+discriminators against double-precision formulas (4.7 + 2^16/|P|, 8 and 4
+units), the step responses of the second- and third-order PLL, the FLL,
+the first-order DLL and the carrier aiding against the continuous-time
+gains (1 %), bit sync and data bits on a synthetic 20 ms bit stream with
+the edge at three positions, and hardware loops inside the full model. It
+also checks the sine and cosine table against its formula, GPS C/A PRN 1 and 2 against the
 phase-selector construction (PRN 1 starts 1100100000), the reload count of
 an L5-style register, the BOC formula, a hand-computed dump of a constant
 input, saturation over a long integration, commit, command, lost-block,
