@@ -12,8 +12,12 @@ rtl/codegen/mgb_codegen_mem.sv
 rtl/codegen/mgb_codegen_setup.sv
 rtl/codegen/mgb_codegen.sv
 rtl/correlator/mgb_corr_pending.sv
+rtl/correlator/mgb_corr_preload.sv
 rtl/correlator/mgb_corr_sched.sv
+rtl/correlator/mgb_corr_join.sv
+rtl/correlator/mgb_corr_wipe.sv
 rtl/correlator/mgb_corr_datapath.sv
+rtl/correlator/mgb_corr_owed.sv
 rtl/correlator/mgb_corr_dump.sv
 rtl/correlator/mgb_correlator.sv
 rtl/host/mgb_host_counter.sv
@@ -36,6 +40,7 @@ rtl/loop/mgb_loop_recip.sv
 rtl/loop/mgb_loop_log.sv
 rtl/loop/mgb_loop_bitsync.sv
 rtl/loop/mgb_loop_power.sv
+rtl/loop/mgb_loop_discriminator.sv
 rtl/loop/mgb_loop_datapath.sv
 rtl/loop/mgb_loop.sv
 rtl/acq/mgb_acq_fft_pkg.sv

@@ -2,10 +2,9 @@
 //
 // We finish visit slots in order: store the channel context, emit the visit's
 // items (truncated dump, loop-init, dump, measurement, then events) and free
-// the slot. Events that belong to no visit (host cancels, stale loop commands,
-// a front-end restart) are owed per channel and fill idle cycles. Items are
-// spaced at the loop engine's worst accept schedule, so the buffer behind us
-// never fills and we never wait on the record path.
+// the slot. Events that belong to no visit wait in mgb_corr_owed and fill idle
+// cycles. Items are spaced at the loop engine's worst accept schedule, so the
+// buffer behind us never fills and we never wait on the record path.
 module mgb_corr_dump
   import mgb_pkg::*;
 #(
@@ -69,7 +68,6 @@ module mgb_corr_dump
   localparam int unsigned RecordKinds = 12;
   localparam int unsigned KindWidth = 4;
   localparam int unsigned WordSelectWidth = 2;
-  localparam int unsigned OwedKinds = 5;
   localparam int unsigned RecordGap = 4;
   localparam int unsigned DumpGap = 48;
   localparam int unsigned GapWidth = 6;
@@ -285,109 +283,46 @@ module mgb_corr_dump
   assign slot_free_index_o = free_index_q;
 
   // Owed events
-  logic [NumChannels-1:0] owed_fe_commit_q;
-  logic [NumChannels-1:0] owed_fe_command_q;
-  logic [NumChannels-1:0] owed_fe_mode_q;
-  logic [NumChannels-1:0] restart_mode_hw_q;
-  logic owed_restart_q;
-  logic [NumChannels-1:0] restart_detail_q;
-  logic restart_epoch_q;
-  logic [NumChannels-1:0] owed_cancel_q;
-  logic [NumChannels-1:0] owed_stale_q;
-  logic [ChannelWidth:0] fe_commit_first;
-  logic [ChannelWidth:0] fe_command_first;
-  logic [ChannelWidth:0] fe_mode_first;
-  logic [ChannelWidth:0] cancel_first;
-  logic [ChannelWidth:0] stale_first;
-  logic [OwedKinds-1:0] owed_select;
+  logic  owed_valid;
+  item_t owed_item;
 
-  assign fe_commit_first = first_set(MaxChannels'(owed_fe_commit_q));
-  assign fe_command_first = first_set(MaxChannels'(owed_fe_command_q));
-  assign fe_mode_first = first_set(MaxChannels'(owed_fe_mode_q));
-  assign cancel_first = first_set(MaxChannels'(owed_cancel_q));
-  assign stale_first = first_set(MaxChannels'(owed_stale_q));
+  mgb_corr_owed #(
+      .Cfg   (Cfg),
+      .item_t(item_t)
+  ) u_owed (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .generation_i          (generation_i),
+      .loop_mode_i           (loop_mode_i),
+      .cancel_event_valid_i  (cancel_event_valid_i),
+      .cancel_event_channel_i(cancel_event_channel_i),
+      .stale_event_valid_i   (stale_event_valid_i),
+      .stale_event_channel_i (stale_event_channel_i),
+      .stale_event_block_i   (stale_event_block_i),
+      .restart_valid_i       (restart_valid_i),
+      .restart_stopped_i     (restart_stopped_i),
+      .restart_commits_i     (restart_commits_i),
+      .restart_commands_i    (restart_commands_i),
+      .restart_modes_i       (restart_modes_i),
+      .restart_mode_hw_i     (restart_mode_hw_i),
+      .restart_epoch_i       (restart_epoch_i),
+      .events_busy_o         (events_busy_o),
+      .owed_valid_o          (owed_valid),
+      .owed_item_o           (owed_item),
+      .owed_take_i           (owed_emit)
+  );
 
-  always_comb begin
-    owed_select = '0;
-    if (fe_commit_first[ChannelWidth]) begin
-      owed_select[0] = 1'b1;
-    end else if (fe_command_first[ChannelWidth]) begin
-      owed_select[1] = 1'b1;
-    end else if (fe_mode_first[ChannelWidth]) begin
-      owed_select[2] = 1'b1;
-    end else if (owed_restart_q) begin
-      owed_select[3] = 1'b1;
-    end else if (cancel_first[ChannelWidth] || stale_first[ChannelWidth]) begin
-      owed_select[4] = 1'b1;
-    end
-  end
-
-  assign owed_emit = !seq_emit && record_space && !stop_i && (owed_select != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_fe_commit_q <= '0;
-      owed_fe_command_q <= '0;
-      owed_fe_mode_q <= '0;
-      restart_mode_hw_q <= '0;
-      owed_restart_q <= 1'b0;
-      restart_detail_q <= '0;
-      restart_epoch_q <= 1'b0;
-      owed_cancel_q <= '0;
-      owed_stale_q <= '0;
-    end else begin
-      if (owed_emit) begin
-        if (owed_select[0]) begin
-          owed_fe_commit_q[fe_commit_first[ChannelWidth-1:0]] <= 1'b0;
-        end
-        if (owed_select[1]) begin
-          owed_fe_command_q[fe_command_first[ChannelWidth-1:0]] <= 1'b0;
-        end
-        if (owed_select[2]) begin
-          owed_fe_mode_q[fe_mode_first[ChannelWidth-1:0]] <= 1'b0;
-        end
-        if (owed_select[3]) begin
-          owed_restart_q <= 1'b0;
-        end
-        if (owed_select[4] && cancel_first[ChannelWidth]) begin
-          owed_cancel_q[cancel_first[ChannelWidth-1:0]] <= 1'b0;
-        end
-        if (owed_select[4] && !cancel_first[ChannelWidth]) begin
-          owed_stale_q[stale_first[ChannelWidth-1:0]] <= 1'b0;
-        end
-      end
-      if (restart_valid_i) begin
-        owed_fe_commit_q <= restart_commits_i;
-        owed_fe_command_q <= restart_commands_i;
-        owed_fe_mode_q <= restart_modes_i;
-        restart_mode_hw_q <= restart_mode_hw_i;
-        owed_restart_q <= 1'b1;
-        restart_detail_q <= restart_stopped_i;
-        restart_epoch_q <= restart_epoch_i;
-      end
-      if (cancel_event_valid_i) begin
-        owed_cancel_q[cancel_event_channel_i] <= 1'b1;
-      end
-      if (stale_event_valid_i) begin
-        owed_stale_q[stale_event_channel_i] <= 1'b1;
-      end
-    end
-  end
-
-  assign events_busy_o = restart_valid_i || owed_restart_q || (owed_fe_commit_q != '0) ||
-      (owed_fe_command_q != '0) || (owed_fe_mode_q != '0);
+  assign owed_emit = !seq_emit && record_space && !stop_i && owed_valid;
   assign busy_o = running_q;
 
   // Record formation
   logic [SampleIndexWidth-1:0] block_start;
   logic [ChannelWidth-1:0] channel;
-  logic [7:0] front_end_flags;
   mgb_rec_item_t record;
   item_t item;
 
   assign block_start = {slot_i[seq_slot_q].block, BlockOffsetWidth'(0)};
   assign channel = slot_i[seq_slot_q].channel;
-  assign front_end_flags = 8'(1 << EventFlagFrontEnd);
 
   always_comb begin
     record = '0;
@@ -510,66 +445,11 @@ module mgb_corr_dump
           record.record = pack_event(EvBlockLost, '0, '0, '0, slot_i[seq_slot_q].block, '0);
         end
       endcase
-    end else if (owed_select[0]) begin
-      record.ring = RingEvent;
-      record.record = pack_event(
-        EvCommitCancelled,
-        fe_commit_first[ChannelWidth-1:0],
-        front_end_flags,
-        generation_i[fe_commit_first[ChannelWidth-1:0]],
-        '0,
-        '0
-      );
-    end else if (owed_select[1]) begin
-      record.ring = RingEvent;
-      record.record = pack_event(
-        EvCommandCancelled,
-        fe_command_first[ChannelWidth-1:0],
-        front_end_flags,
-        generation_i[fe_command_first[ChannelWidth-1:0]],
-        '0,
-        '0
-      );
-    end else if (owed_select[2]) begin
-      record.ring = RingEvent;
-      record.record = pack_event(
-        EvLoopMode,
-        fe_mode_first[ChannelWidth-1:0],
-        front_end_flags,
-        generation_i[fe_mode_first[ChannelWidth-1:0]],
-        '0,
-        64'(restart_mode_hw_q[fe_mode_first[ChannelWidth-1:0]])
-      );
-    end else if (owed_select[3]) begin
-      record.ring = RingEvent;
-      record.record =
-          pack_event(EvFrontEndRestart, '0, front_end_flags, '0, '0, 64'(restart_detail_q));
-      record.record.beat4 = {63'd0, restart_epoch_q};
-    end else if (cancel_first[ChannelWidth]) begin
-      record.ring = RingEvent;
-      record.record = pack_event(
-        EvCommitCancelled,
-        cancel_first[ChannelWidth-1:0],
-        '0,
-        generation_i[cancel_first[ChannelWidth-1:0]],
-        '0,
-        '0
-      );
-    end else begin
-      record.ring = RingEvent;
-      record.record = pack_event(
-        EvCommandStale,
-        stale_first[ChannelWidth-1:0],
-        '0,
-        generation_i[stale_first[ChannelWidth-1:0]],
-        stale_event_block_i,
-        '0
-      );
     end
   end
 
-  // Loop fields: the old track's for a truncated dump, the visit's for its
-  // other items, and only the loop mode for events outside a visit
+  // Loop fields: the old track's for a truncated dump and the visit's for its
+  // other items
   always_comb begin
     item = '0;
     item.rec = record;
@@ -588,9 +468,8 @@ module mgb_corr_dump
         item.carrier_rate = slot_i[seq_slot_q].carrier_rate;
         item.code_rate = slot_i[seq_slot_q].code_rate;
       end
-    end else if (owed_select[0] || owed_select[1] || owed_select[2] || owed_select[4]) begin
-      item.kind = LoopItemRecord;
-      item.hw_loop = loop_mode_i[record.record.header.channel];
+    end else begin
+      item = owed_item;
     end
   end
 

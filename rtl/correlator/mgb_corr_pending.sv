@@ -54,6 +54,7 @@ module mgb_corr_pending
     input  logic                                consume_i,
     input  logic          [   ChannelWidth-1:0] channel_i,
     input  logic                                consume_commit_i,
+    input  logic                                stage_i,
     input  logic                                restore_i,
     input  logic                                restart_i,
     output logic                                snap_cmd_pending_o,
@@ -162,6 +163,9 @@ module mgb_corr_pending
   logic rates_capture_q;
   logic [CommandWidth-1:0] rates_q;
   target_t target_q;
+  logic held_valid_q;
+  channel_t held_channel_q;
+  logic [NumChannels-1:0] held_mask;
 
   // Pending loop-mode changes
   logic [NumChannels-1:0] mode_pending_q;
@@ -414,6 +418,31 @@ module mgb_corr_pending
     end
   end
 
+  // Command held by the visit
+  // The consuming read clears the flag, so the status ORs in the command that
+  // the visit holds until it stages the decision. A command that is not yet
+  // due goes back to its flag in that same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q   <= 1'b0;
+      held_channel_q <= '0;
+    end else begin
+      if (stage_i) begin
+        held_valid_q <= 1'b0;
+      end
+      if (consume_i) begin
+        held_valid_q   <= cmd_pending_q[channel_i];
+        held_channel_q <= channel_i;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      held_mask[c] = held_valid_q && (held_channel_q == ChannelWidth'(c));
+    end
+  end
+
   // Snapshot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,7 +516,7 @@ module mgb_corr_pending
   assign snap_commit_target_o = snap_commit_q.target;
   assign snap_commit_cfg_o = snap_commit_q.cfg;
   assign snap_commit_track_o = snap_commit_q.track;
-  assign cmd_pending_o = cmd_pending_q;
+  assign cmd_pending_o = cmd_pending_q | held_mask;
   assign cmd_host_o = cmd_pending_q & ~cmd_loop_q;
 
 `ifndef SYNTHESIS
@@ -511,6 +540,22 @@ module mgb_corr_pending
   // Host commands carry no realignment
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cmd_write && !loop_valid_q |-> !cmd_write_target.align);
+
+  // One held command, released before the next read or a restart
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume_i || restart_i |-> !held_valid_q);
+
+  // A pending status bit falls only when its visit stages the command or at a restart
+  logic [NumChannels-1:0] status_kept_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_kept_q <= '0;
+    end else begin
+      status_kept_q <= restart_i ? '0 : stage_i ? cmd_pending_o & ~held_mask : cmd_pending_o;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (cmd_pending_o & status_kept_q) == status_kept_q);
 `endif
 
 endmodule

@@ -2,10 +2,9 @@
 //
 // We take tagged blocks in order and visit every enabled channel, or channel
 // with a due commit or a pending loop-mode change, in increasing channel
-// order. For each visit the preload reads the configuration, the four context
-// words and the pending command, applies commits, mode changes and commands,
-// sends the code generator its load and fills one of two visit slots, all
-// while the previous visit streams.
+// order. While the previous visit streams, mgb_corr_preload reads the next
+// channel's state and stages its visit, and we issue it into one of two visit
+// slots. The per-channel flags and the front-end restart are kept here.
 module mgb_corr_sched
   import mgb_pkg::*;
 #(
@@ -100,7 +99,6 @@ module mgb_corr_sched
 );
 
   localparam int unsigned WordSelectWidth = 2;
-  localparam int unsigned CommandWidth = CarrierRateWidth + CodeRateWidth;
 
   typedef logic [BlockIndexWidth-1:0] block_index_t;
   typedef logic [ChannelWidth-1:0] channel_t;
@@ -135,20 +133,6 @@ module mgb_corr_sched
       result[c] = (ChannelWidth'(c) > channel);
     end
     return result;
-  endfunction
-
-  // Sum of two lane steps as a 32-bit add and an upper part selected by its
-  // carry, because the flow builds ripple-carry adders
-  localparam int unsigned StepLowWidth = 32;
-
-  function automatic lane_step_t step_add(input lane_step_t a, input lane_step_t b);
-    logic [StepLowWidth:0] low;
-    logic [LaneStepWidth-StepLowWidth-1:0] high;
-    logic [LaneStepWidth-StepLowWidth-1:0] high_carry;
-    low = {1'b0, a[StepLowWidth-1:0]} + {1'b0, b[StepLowWidth-1:0]};
-    high = a[LaneStepWidth-1:StepLowWidth] + b[LaneStepWidth-1:StepLowWidth];
-    high_carry = high + 1'b1;
-    return {low[StepLowWidth] ? high_carry : high, low[StepLowWidth-1:0]};
   endfunction
 
   state_e state_q, state_d;
@@ -186,59 +170,16 @@ module mgb_corr_sched
   logic [VisitSlots-1:0] slot_valid_q;
   logic [VisitSlotWidth-1:0] slot_write_q;
 
-  // Preload staging
-  mgb_corr_visit_t visit_q;
-  cg_load_t load_q;
-  logic load_pending_q;
-  logic [ContextWords-1:0][ContextWidth-1:0] context_q;
-  // Spare context bits are written by the store and never read back
-  /* verilator lint_off UNUSEDSIGNAL */
-  mgb_chan_ctx_t channel_context;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mgb_chan_cfg_t cfg_q;
+  // Preload
+  mgb_corr_visit_t visit;
+  logic load_pending;
   logic [WordSelectWidth-1:0] read_word;
   logic context_read;
-  logic context_capture_q;
-  logic [WordSelectWidth-1:0] context_capture_word_q;
-  logic side_capture_q;
-  logic [ContextWidth-1:0] context_rdata;
-  logic [ContextWidth-1:0] cfg_rdata;
-
-  // Snapshot taken by the consuming read
-  logic snap_enable_q;
-  generation_t snap_generation_q;
-  logic snap_cmd_pending_q;
-  logic snap_cmd_next_q;
-  logic snap_cmd_loop_q;
-  block_index_t snap_cmd_target_q;
-  generation_t snap_cmd_generation_q;
-  logic [CommandWidth-1:0] command_q;
-  logic snap_cmd_align_q;
-  logic [IntCountWidth-1:0] snap_cmd_int_count_q;
-  logic snap_mode_pending_q;
-  logic snap_mode_hw_q;
-  logic snap_loop_mode_q;
-  logic snap_commit_hit_q;
-  logic snap_commit_start_q;
-  block_index_t snap_commit_target_q;
-  mgb_chan_cfg_t snap_commit_cfg_q;
-  mgb_track_t snap_commit_track_q;
-
-  // Decisions
-  logic commit_apply_q;
-  logic commit_late_q;
-  logic stream_q;
-  logic cmd_apply_q;
-  logic cmd_host_q;
-  logic cmd_late_q;
-  logic cmd_stale_q;
-  logic cmd_cancel_q;
-  logic cmd_restore_q;
-  logic cmd_align_q;
-  logic mode_apply_q;
-  logic new_mode_q;
-  generation_t new_generation_q;
-  logic loop_init_q;
+  logic commit_apply;
+  logic commit_start;
+  logic mode_apply;
+  logic new_mode;
+  generation_t new_generation;
 
   // Restart
   logic restart_valid_q;
@@ -252,13 +193,11 @@ module mgb_corr_sched
   logic block_fire;
   logic issue_fire;
   logic consume;
-  logic consume_commit;
   logic apply_commit_update;
   logic apply_channel_update;
   logic in_preload;
 
   assign block_index = tag_q.blk.block;
-  assign channel_context = mgb_chan_ctx_t'(context_q);
 
   assign pick_first = first_set(MaxChannels'(pick_mask_q));
 
@@ -271,11 +210,9 @@ module mgb_corr_sched
   assign in_preload = (state_q inside {StRead0, StRead1, StRead2, StRead3});
   assign context_read = in_preload && !store_valid_i;
   assign consume = (state_q == StRead0) && context_read;
-  assign issue_fire = (state_q == StIssue) && !slot_valid_q[slot_write_q] && !load_pending_q;
-  assign consume_commit = (state_q == StApply1) && snap_commit_hit_q &&
-      (snap_commit_target_q <= block_index);
-  assign apply_commit_update = (state_q == StApply2) && commit_apply_q;
-  assign apply_channel_update = (state_q == StApply2) && (commit_apply_q || mode_apply_q);
+  assign issue_fire = (state_q == StIssue) && !slot_valid_q[slot_write_q] && !load_pending;
+  assign apply_commit_update = (state_q == StApply2) && commit_apply;
+  assign apply_channel_update = (state_q == StApply2) && (commit_apply || mode_apply);
 
   always_comb begin
     state_d = state_q;
@@ -306,7 +243,7 @@ module mgb_corr_sched
       StNextSelect: state_d = StIssue;
       StIssue: begin
         if (issue_fire) begin
-          state_d = visit_q.block_last ? StIdle : StWait;
+          state_d = visit.block_last ? StIdle : StWait;
         end
       end
       // Outstanding loop commands are waited for, so none can release the
@@ -352,281 +289,88 @@ module mgb_corr_sched
       if (state_q == StNextSelect) begin
         next_channel_q <= pick_first[ChannelWidth-1:0];
       end
-      if (issue_fire && !visit_q.block_last) begin
+      if (issue_fire && !visit.block_last) begin
         channel_q <= next_channel_q;
       end
     end
   end
 
-  // Context RAM, store writes win the port
-  logic [RingAddrWidth-1:0] context_addr;
-  assign context_addr = store_valid_i ? store_addr_i : {channel_q, read_word};
-
-  mgb_ram_sp #(
-      .Words(256),
-      .Width(ContextWidth)
-  ) u_context_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (store_valid_i || context_read),
-      .we_i   (store_valid_i),
-      .addr_i (context_addr),
-      .wdata_i(store_data_i),
-      .rdata_o(context_rdata)
+  mgb_corr_preload #(
+      .Cfg         (Cfg),
+      .block_tag_t (block_tag_t),
+      .cg_load_t   (cg_load_t),
+      .commit_req_t(commit_req_t),
+      .commit_rsp_t(commit_rsp_t),
+      .cmd_req_t   (cmd_req_t),
+      .cmd_rsp_t   (cmd_rsp_t),
+      .loop_cmd_t  (loop_cmd_t),
+      .mode_req_t  (mode_req_t),
+      .mode_rsp_t  (mode_rsp_t)
+  ) u_preload (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .context_read_i        (context_read),
+      .read_word_i           (read_word),
+      .consume_i             (consume),
+      .decide_i              (state_q == StApply1),
+      .stage_i               (state_q == StApply2),
+      .load_i                (state_q == StApply3),
+      .lane_steps_i          (state_q == StNextPick),
+      .block_last_valid_i    (state_q == StNextSelect),
+      .block_last_i          (!pick_first[ChannelWidth]),
+      .empty_block_i         (state_q == StFirstSelect && !pick_first[ChannelWidth]),
+      .issue_i               (issue_fire),
+      .hold_i                (commit_hold),
+      .restart_i             (state_q == StRestartApply),
+      .tag_i                 (tag_q),
+      .channel_i             (channel_q),
+      .enable_i              (enable_q),
+      .loop_mode_i           (loop_mode_q),
+      .generation_i          (generation_q),
+      .store_valid_i         (store_valid_i),
+      .store_addr_i          (store_addr_i),
+      .store_data_i          (store_data_i),
+      .commit_req_valid_i    (commit_req_valid_i),
+      .commit_req_ready_o    (commit_req_ready_o),
+      .commit_req_i          (commit_req_i),
+      .commit_rsp_valid_o    (commit_rsp_valid_o),
+      .commit_rsp_o          (commit_rsp_o),
+      .cmd_req_valid_i       (cmd_req_valid_i),
+      .cmd_req_ready_o       (cmd_req_ready_o),
+      .cmd_req_i             (cmd_req_i),
+      .cmd_rsp_valid_o       (cmd_rsp_valid_o),
+      .cmd_rsp_o             (cmd_rsp_o),
+      .loop_cmd_valid_i      (loop_cmd_valid_i),
+      .loop_cmd_i            (loop_cmd_i),
+      .mode_req_valid_i      (mode_req_valid_i),
+      .mode_req_ready_o      (mode_req_ready_o),
+      .mode_req_i            (mode_req_i),
+      .mode_rsp_valid_o      (mode_rsp_valid_o),
+      .mode_rsp_o            (mode_rsp_o),
+      .commit_mask_o         (commit_mask),
+      .commit_due_mask_o     (commit_due_mask),
+      .cmd_pending_o         (cmd_pending),
+      .cmd_host_o            (cmd_host),
+      .mode_pending_o        (mode_pending),
+      .mode_hw_o             (mode_hw),
+      .commit_used_o         (commit_used_o),
+      .loop_clear_valid_o    (loop_clear_valid),
+      .loop_clear_channel_o  (loop_clear_channel),
+      .cancel_event_valid_o  (cancel_event_valid_o),
+      .cancel_event_channel_o(cancel_event_channel_o),
+      .stale_event_valid_o   (stale_event_valid_o),
+      .stale_event_channel_o (stale_event_channel_o),
+      .commit_apply_o        (commit_apply),
+      .commit_start_o        (commit_start),
+      .mode_apply_o          (mode_apply),
+      .new_mode_o            (new_mode),
+      .new_generation_o      (new_generation),
+      .visit_o               (visit),
+      .load_pending_o        (load_pending),
+      .cg_load_valid_o       (cg_load_valid_o),
+      .cg_load_ready_i       (cg_load_ready_i),
+      .cg_load_o             (cg_load_o)
   );
-
-  // Configuration RAM, written by an applied commit
-  mgb_ram_sp #(
-      .Words(64),
-      .Width(ContextWidth)
-  ) u_cfg_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (consume || (state_q == StApply3 && commit_apply_q)),
-      .we_i   (state_q == StApply3),
-      .addr_i (channel_q),
-      .wdata_i(visit_cfg_word()),
-      .rdata_o(cfg_rdata)
-  );
-
-  function automatic logic [ContextWidth-1:0] visit_cfg_word();
-    return ContextWidth'(load_q.cfg);
-  endfunction
-
-  // Read capture, one cycle after each read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      context_capture_q <= 1'b0;
-      context_capture_word_q <= '0;
-      side_capture_q <= 1'b0;
-    end else begin
-      context_capture_q <= context_read;
-      context_capture_word_q <= read_word;
-      side_capture_q <= consume;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (context_capture_q) begin
-      context_q[context_capture_word_q] <= context_rdata;
-    end
-    if (side_capture_q) begin
-      cfg_q <= mgb_chan_cfg_t'(cfg_rdata);
-    end
-  end
-
-  // Channel snapshot by the consuming read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_enable_q <= 1'b0;
-      snap_generation_q <= '0;
-      snap_loop_mode_q <= 1'b0;
-    end else if (consume) begin
-      snap_enable_q <= enable_q[channel_q];
-      snap_generation_q <= generation_q[channel_q];
-      snap_loop_mode_q <= loop_mode_q[channel_q];
-    end
-  end
-
-  // Commit and command decisions
-  logic commit_here;
-  logic commit_now;
-  logic stream_now;
-  logic cmd_stale;
-  logic cmd_live;
-  logic cmd_due;
-
-  assign commit_here = snap_commit_hit_q && (snap_commit_target_q <= block_index);
-  assign commit_now = commit_here && (snap_commit_target_q == block_index);
-  assign stream_now = commit_now ? snap_commit_start_q : snap_enable_q;
-  assign cmd_stale = snap_cmd_pending_q && (snap_cmd_generation_q != snap_generation_q);
-  assign cmd_live = snap_cmd_pending_q && !cmd_stale;
-  assign cmd_due = snap_cmd_loop_q || snap_cmd_next_q || (snap_cmd_target_q <= block_index);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_apply_q <= 1'b0;
-      commit_late_q <= 1'b0;
-      stream_q <= 1'b0;
-      cmd_apply_q <= 1'b0;
-      cmd_host_q <= 1'b0;
-      cmd_late_q <= 1'b0;
-      cmd_stale_q <= 1'b0;
-      cmd_cancel_q <= 1'b0;
-      cmd_restore_q <= 1'b0;
-      cmd_align_q <= 1'b0;
-      mode_apply_q <= 1'b0;
-      new_mode_q <= 1'b0;
-      new_generation_q <= '0;
-      loop_init_q <= 1'b0;
-    end else if (state_q == StApply1) begin
-      commit_apply_q <= commit_now;
-      commit_late_q <= commit_here && !commit_now;
-      stream_q <= stream_now;
-      cmd_cancel_q <= commit_now && snap_cmd_pending_q;
-      cmd_stale_q <= !commit_now && cmd_stale;
-      cmd_apply_q <= !commit_now && stream_now && cmd_live && cmd_due;
-      cmd_host_q <= !snap_cmd_loop_q;
-      cmd_late_q <= !snap_cmd_loop_q && !snap_cmd_next_q && (snap_cmd_target_q < block_index);
-      cmd_restore_q <= !commit_now && cmd_live && !(stream_now && cmd_due);
-      cmd_align_q <= snap_cmd_loop_q && snap_cmd_align_q;
-      // A mode change pending at a commit's visit applies after the commit
-      mode_apply_q <= snap_mode_pending_q;
-      new_mode_q <= snap_mode_pending_q ? snap_mode_hw_q :
-          commit_now ? snap_commit_cfg_q.loop_mode : snap_loop_mode_q;
-      new_generation_q <= snap_generation_q + generation_t'(commit_now) +
-          generation_t'(snap_mode_pending_q);
-      loop_init_q <= commit_now || (snap_mode_pending_q && snap_mode_hw_q);
-    end
-  end
-
-  // State carried over from the context
-  mgb_code_ctx_t context_code;
-  logic [CarrierRateWidth-1:0] context_carrier_rate;
-  logic [CodeRateWidth-1:0] context_code_rate;
-
-  always_comb begin
-    context_code = channel_context.code;
-    context_carrier_rate = channel_context.carrier_rate;
-    context_code_rate = channel_context.code.code_rate;
-    if (cmd_apply_q) begin
-      context_carrier_rate = command_q[CarrierRateWidth-1:0];
-      context_code_rate = command_q[CommandWidth-1:CarrierRateWidth];
-    end
-    context_code.code_rate = context_code_rate;
-  end
-
-  // Visit staging
-  lane_step_t rate_one;
-  lane_step_t rate_triple_q;
-
-  assign rate_one = LaneStepWidth'(signed'(visit_q.carrier_rate));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      visit_q <= '0;
-      load_q <= '0;
-      load_pending_q <= 1'b0;
-      rate_triple_q <= '0;
-    end else begin
-      if (cg_load_valid_o && cg_load_ready_i) begin
-        load_pending_q <= 1'b0;
-      end
-
-      // Empty block
-      if (state_q == StFirstSelect && !pick_first[ChannelWidth]) begin
-        visit_q <= '0;
-        visit_q.block <= block_index;
-        visit_q.ring_slot <= tag_q.blk.slot;
-        visit_q.lost <= (tag_q.blk.kind == BlockLost);
-        visit_q.block_ready <= (tag_q.blk.kind == BlockReady);
-        visit_q.block_last <= 1'b1;
-      end
-
-      // Channel state after the commit or command
-      if (state_q == StApply2) begin
-        visit_q <= '0;
-        visit_q.channel <= channel_q;
-        visit_q.block <= block_index;
-        visit_q.ring_slot <= tag_q.blk.slot;
-        visit_q.visit <= 1'b1;
-        visit_q.stream <= stream_q;
-        visit_q.lost <= (tag_q.blk.kind == BlockLost);
-        visit_q.block_ready <= (tag_q.blk.kind == BlockReady);
-        visit_q.latch <= stream_q && tag_q.epoch;
-        visit_q.latch_late <= tag_q.epoch_late;
-        visit_q.latch_offset <= tag_q.epoch_offset;
-        visit_q.acc <= channel_context.acc;
-        visit_q.truncated <= commit_apply_q && snap_enable_q && channel_context.accumulating;
-        visit_q.truncated_flags <= {
-          5'd0, 1'b1, channel_context.int_saturated, channel_context.int_invalid
-        };
-        visit_q.truncated_period_index <= channel_context.period_index;
-        visit_q.truncated_generation <= snap_generation_q;
-        visit_q.truncated_loop_mode <= snap_loop_mode_q;
-        visit_q.truncated_profile <= cfg_q.loop_profile;
-        visit_q.truncated_int_periods <= cfg_q.int_periods;
-        visit_q.truncated_carrier_rate <= channel_context.carrier_rate;
-        visit_q.truncated_code_rate <= channel_context.code.code_rate;
-        visit_q.loop_mode <= new_mode_q;
-        visit_q.loop_init <= loop_init_q;
-        visit_q.mode_changed <= mode_apply_q;
-        visit_q.generation <= new_generation_q;
-        visit_q.commit_applied <= commit_apply_q;
-        visit_q.commit_start <= snap_commit_start_q;
-        visit_q.commit_late <= commit_late_q;
-        visit_q.command_cancelled <= cmd_cancel_q;
-        visit_q.command_applied <= cmd_apply_q && cmd_host_q;
-        visit_q.command_late <= cmd_apply_q && cmd_late_q;
-        visit_q.command_stale <= cmd_stale_q;
-        if (commit_apply_q) begin
-          visit_q.loop_profile <= snap_commit_cfg_q.loop_profile;
-          visit_q.carrier_phase <= snap_commit_track_q.carrier_phase;
-          visit_q.carrier_rate <= snap_commit_track_q.carrier_rate;
-          visit_q.code_rate <= snap_commit_track_q.code_rate;
-          visit_q.int_periods <= snap_commit_cfg_q.int_periods;
-          visit_q.int_count <= snap_commit_track_q.int_count;
-          visit_q.period_index <= snap_commit_track_q.period_index;
-          visit_q.fresh <= 1'b1;
-          load_q.cfg <= snap_commit_cfg_q;
-          load_q.ctx <= '0;
-          load_q.ctx.code_index <= snap_commit_track_q.code_index;
-          load_q.ctx.code_frac <= snap_commit_track_q.code_frac;
-          load_q.ctx.code_rate <= snap_commit_track_q.code_rate;
-          load_q.ctx.gen_index <= snap_commit_track_q.code_index;
-          load_q.ctx.lfsr1_state <= snap_commit_track_q.lfsr1_state;
-          load_q.ctx.lfsr2_state <= snap_commit_track_q.lfsr2_state;
-          load_q.ctx.lfsr1_count <= snap_commit_track_q.lfsr1_count;
-          load_q.ctx.lfsr2_count <= snap_commit_track_q.lfsr2_count;
-          load_q.fresh <= 1'b1;
-        end else begin
-          visit_q.loop_profile <= cfg_q.loop_profile;
-          visit_q.carrier_phase <= channel_context.carrier_phase;
-          visit_q.carrier_rate <= context_carrier_rate;
-          visit_q.code_rate <= context_code_rate;
-          visit_q.int_periods <= cfg_q.int_periods;
-          visit_q.int_count <= (cmd_apply_q && cmd_align_q) ? snap_cmd_int_count_q :
-              channel_context.int_count;
-          visit_q.period_index <= channel_context.period_index;
-          visit_q.accumulating <= channel_context.accumulating;
-          visit_q.int_invalid <= channel_context.int_invalid;
-          visit_q.int_saturated <= channel_context.int_saturated;
-          load_q.cfg <= cfg_q;
-          load_q.ctx <= context_code;
-          load_q.fresh <= 1'b0;
-        end
-        load_q.channel <= channel_q;
-        load_q.latch <= stream_q && tag_q.epoch;
-        load_q.latch_offset <= tag_q.epoch_offset;
-      end
-
-      // Rate multiples and the code generator load
-      // Three times the rate is formed one state ahead, so every multiple
-      // takes one add at most.
-      if (state_q == StApply3) begin
-        rate_triple_q  <= step_add(rate_one, rate_one <<< 1);
-        load_pending_q <= visit_q.stream;
-      end
-
-      if (state_q == StNextPick) begin
-        visit_q.lane_step[0] <= '0;
-        visit_q.lane_step[1] <= rate_one;
-        visit_q.lane_step[2] <= rate_one <<< 1;
-        visit_q.lane_step[3] <= rate_triple_q;
-        visit_q.lane_step[4] <= rate_one <<< 2;
-        visit_q.lane_step[5] <= step_add(rate_one, rate_one <<< 2);
-        visit_q.lane_step[6] <= rate_triple_q <<< 1;
-        visit_q.lane_step[7] <= step_add(rate_triple_q, rate_one <<< 2);
-      end
-
-      if (state_q == StNextSelect) begin
-        visit_q.block_last <= !pick_first[ChannelWidth];
-      end
-    end
-  end
-
-  assign cg_load_valid_o = load_pending_q;
-  assign cg_load_o = load_q;
 
   // Visit slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -646,85 +390,16 @@ module mgb_corr_sched
 
   always_ff @(posedge clk_i) begin
     if (issue_fire) begin
-      slot_q[slot_write_q] <= visit_q;
+      slot_q[slot_write_q] <= visit;
     end
   end
 
   assign slot_o = slot_q;
   assign slot_valid_o = slot_valid_q;
 
-  // Pending commits and commands, held off the host while a preload owns them
+  // Pending commits and commands are held off the host while a preload owns them
   assign commit_hold = (state_q inside {StRead0, StRead1, StRead2, StRead3, StCapture, StApply1,
                                         StRestartApply});
-
-  mgb_corr_pending #(
-      .Cfg         (Cfg),
-      .commit_req_t(commit_req_t),
-      .commit_rsp_t(commit_rsp_t),
-      .cmd_req_t   (cmd_req_t),
-      .cmd_rsp_t   (cmd_rsp_t),
-      .loop_cmd_t  (loop_cmd_t),
-      .mode_req_t  (mode_req_t),
-      .mode_rsp_t  (mode_rsp_t)
-  ) u_pending (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .commit_req_valid_i    (commit_req_valid_i),
-      .commit_req_ready_o    (commit_req_ready_o),
-      .commit_req_i          (commit_req_i),
-      .commit_rsp_valid_o    (commit_rsp_valid_o),
-      .commit_rsp_o          (commit_rsp_o),
-      .cmd_req_valid_i       (cmd_req_valid_i),
-      .cmd_req_ready_o       (cmd_req_ready_o),
-      .cmd_req_i             (cmd_req_i),
-      .cmd_rsp_valid_o       (cmd_rsp_valid_o),
-      .cmd_rsp_o             (cmd_rsp_o),
-      .loop_cmd_valid_i      (loop_cmd_valid_i),
-      .loop_cmd_i            (loop_cmd_i),
-      .mode_req_valid_i      (mode_req_valid_i),
-      .mode_req_ready_o      (mode_req_ready_o),
-      .mode_req_i            (mode_req_i),
-      .mode_rsp_valid_o      (mode_rsp_valid_o),
-      .mode_rsp_o            (mode_rsp_o),
-      .block_index_i         (block_index),
-      .enable_i              (enable_q),
-      .loop_mode_i           (loop_mode_q),
-      .generation_i          (generation_q),
-      .hold_i                (commit_hold),
-      .consume_i             (consume),
-      .channel_i             (channel_q),
-      .consume_commit_i      (consume_commit),
-      .restore_i             (state_q == StApply2 && cmd_restore_q),
-      .restart_i             (state_q == StRestartApply),
-      .snap_cmd_pending_o    (snap_cmd_pending_q),
-      .snap_cmd_next_o       (snap_cmd_next_q),
-      .snap_cmd_loop_o       (snap_cmd_loop_q),
-      .snap_cmd_target_o     (snap_cmd_target_q),
-      .snap_cmd_generation_o (snap_cmd_generation_q),
-      .snap_cmd_rates_o      (command_q),
-      .snap_cmd_align_o      (snap_cmd_align_q),
-      .snap_cmd_int_count_o  (snap_cmd_int_count_q),
-      .snap_mode_pending_o   (snap_mode_pending_q),
-      .snap_mode_hw_o        (snap_mode_hw_q),
-      .snap_commit_hit_o     (snap_commit_hit_q),
-      .snap_commit_start_o   (snap_commit_start_q),
-      .snap_commit_target_o  (snap_commit_target_q),
-      .snap_commit_cfg_o     (snap_commit_cfg_q),
-      .snap_commit_track_o   (snap_commit_track_q),
-      .commit_mask_o         (commit_mask),
-      .commit_due_mask_o     (commit_due_mask),
-      .cmd_pending_o         (cmd_pending),
-      .cmd_host_o            (cmd_host),
-      .mode_pending_o        (mode_pending),
-      .mode_hw_o             (mode_hw),
-      .commit_used_o         (commit_used_o),
-      .loop_clear_valid_o    (loop_clear_valid),
-      .loop_clear_channel_o  (loop_clear_channel),
-      .cancel_event_valid_o  (cancel_event_valid_o),
-      .cancel_event_channel_o(cancel_event_channel_o),
-      .stale_event_valid_o   (stale_event_valid_o),
-      .stale_event_channel_o (stale_event_channel_o)
-  );
 
   assign stale_event_block_o = block_index;
 
@@ -740,11 +415,11 @@ module mgb_corr_sched
     end else begin
       error_q <= error_q & ~chan_error_clear_i;
       if (apply_commit_update) begin
-        enable_q[channel_q] <= snap_commit_start_q;
+        enable_q[channel_q] <= commit_start;
       end
       if (apply_channel_update) begin
-        loop_mode_q[channel_q]  <= new_mode_q;
-        generation_q[channel_q] <= new_generation_q;
+        loop_mode_q[channel_q]  <= new_mode;
+        generation_q[channel_q] <= new_generation;
       end
       if (error_set_valid_i) begin
         enable_q[error_set_channel_i] <= 1'b0;
@@ -759,8 +434,8 @@ module mgb_corr_sched
       if (slot_free_valid_i && slot_q[slot_free_index_i].visit) begin
         busy_q[slot_q[slot_free_index_i].channel] <= 1'b0;
       end
-      if (issue_fire && visit_q.visit) begin
-        busy_q[visit_q.channel] <= 1'b1;
+      if (issue_fire && visit.visit) begin
+        busy_q[visit.channel] <= 1'b1;
       end
       if (state_q == StRestartApply) begin
         enable_q <= '0;
@@ -836,12 +511,6 @@ module mgb_corr_sched
   assign idle_o = (state_q == StIdle) && (slot_valid_q == '0);
 
 `ifndef SYNTHESIS
-  // Handshakes hold until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cg_load_valid_o && !cg_load_ready_i |=> cg_load_valid_o && $stable(
-      cg_load_o
-  ));
-
   // Issued visits do not overwrite a live slot
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_fire |-> !slot_valid_q[slot_write_q]);
@@ -857,14 +526,11 @@ module mgb_corr_sched
 
   // At most one slot per channel
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_fire && visit_q.visit |-> !busy_q[visit_q.channel]);
+                   issue_fire && visit.visit |-> !busy_q[visit.channel]);
 
   // A freed slot was live
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    slot_free_valid_i |-> slot_valid_q[slot_free_index_i]);
-
-  // Store writes and preload reads never meet on the context port
-  assert property (@(posedge clk_i) disable iff (!rst_ni) store_valid_i |-> !context_read);
 
   // Blocks in order
   logic order_seen_q;
@@ -886,22 +552,6 @@ module mgb_corr_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    block_fire && order_seen_q && block_i.blk.kind != BlockRestart
                    |-> block_i.blk.block == order_last_q + 1'b1);
-
-  // A realignment from the loop engine keeps int_count inside the integration
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == StApply2 && cmd_apply_q && cmd_align_q && !commit_apply_q
-                   |-> snap_cmd_int_count_q != '0 && snap_cmd_int_count_q <= cfg_q.int_periods);
-
-  // A loop-init item goes with every applied commit
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_fire && visit_q.commit_applied |-> visit_q.loop_init);
-
-  // Lane steps are the multiples of the visit's carrier rate
-  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_step_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        issue_fire |-> visit_q.lane_step[lane] ==
-        lane_step_t'(rate_one * signed'(LaneStepWidth'(lane))));
-  end
 `endif
 
 endmodule

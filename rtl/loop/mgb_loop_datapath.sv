@@ -1,9 +1,11 @@
 // Loop engine datapath: the dump microprogram
 //
-// One hardware-loop dump runs a fixed schedule over the CORDIC, the MAC, the reciprocal and
-// the logarithm units. Every operand and result sits in a register that is loaded at one
-// step of the program, so the schedule in the specification reads straight off the case
-// statements below. The short path runs the same steps and only changes what is kept.
+// One hardware-loop dump runs a fixed schedule. The discriminators come from
+// mgb_loop_discriminator, and we issue the MAC for them and for the lock test and the
+// FLL-assisted PLL and DLL filters, then form the new state words and the NCO command. Every
+// operand and result sits in a register that is loaded at one step of the program, so the
+// schedule in the specification reads straight off the case statements. The short path runs the
+// same steps and only changes what is kept.
 module mgb_loop_datapath
   import mgb_pkg::*;
   import mgb_loop_pkg::*;
@@ -39,13 +41,9 @@ module mgb_loop_datapath
 );
 
   localparam int unsigned OperandWidth = 25;
-  localparam int unsigned CordicWidth = 24;
-  localparam int unsigned MagnitudeWidth = 27;
   localparam int unsigned AngleWidth = 16;
   localparam int unsigned AccumWidth = 64;
   localparam int unsigned ShiftWidth = 6;
-  localparam int unsigned ArgumentWidth = 48;
-  localparam int unsigned NormLimit = 22;
   localparam int unsigned RateFraction = 16;
 
   typedef logic signed [PromptWidth-1:0] prompt_t;
@@ -54,11 +52,6 @@ module mgb_loop_datapath
   typedef logic [7:0] tag_t;
 
   // Steps
-  localparam logic [StepWidth-1:0] StepScale = 6'd1;
-  localparam logic [StepWidth-1:0] StepCordicEarly = 6'd2;
-  localparam logic [StepWidth-1:0] StepCordicLate = 6'd3;
-  localparam logic [StepWidth-1:0] StepCordicPrompt = 6'd4;
-  localparam logic [StepWidth-1:0] StepCordicFrequency = 6'd15;
   localparam logic [StepWidth-1:0] StepCross1 = 6'd3;
   localparam logic [StepWidth-1:0] StepDot1 = 6'd4;
   localparam logic [StepWidth-1:0] StepPowerI = 6'd5;
@@ -67,11 +60,8 @@ module mgb_loop_datapath
   localparam logic [StepWidth-1:0] StepPower = 6'd9;
   localparam logic [StepWidth-1:0] StepDifference = 6'd10;
   localparam logic [StepWidth-1:0] StepSignal = 6'd11;
-  localparam logic [StepWidth-1:0] StepNormalize = 6'd13;
-  localparam logic [StepWidth-1:0] StepShift = 6'd14;
   localparam logic [StepWidth-1:0] StepNoise = 6'd15;
   localparam logic [StepWidth-1:0] StepLock = 6'd17;
-  localparam logic [StepWidth-1:0] StepRecip = 6'd21;
   localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
   localparam logic [StepWidth-1:0] StepIntegral = 6'd23;
   localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
@@ -89,44 +79,12 @@ module mgb_loop_datapath
     return step == target;
   endfunction
 
-  function automatic prompt_t scale_tap(input logic [31:0] value, input logic [2:0] shift);
-    logic signed [31:0] shifted;
-    localparam logic signed [31:0] Limit = 32'sd4194303;
-    shifted = $signed(value) >>> shift;
-    if (shifted > Limit) begin
-      return prompt_t'(Limit);
-    end else if (shifted < -Limit) begin
-      return prompt_t'(-Limit);
-    end
-    return prompt_t'(shifted);
-  endfunction
-
   function automatic operand_t gain_operand(input logic signed [AngleWidth-1:0] value);
     return operand_t'($signed({value, 8'd0}));
   endfunction
 
   logic active;
   assign active = run_i;
-
-  // Scaled taps
-  prompt_t early_i_q, early_q_q, prompt_i_q, prompt_q_q, late_i_q, late_q_q;
-  logic prompt_zero_q;
-
-  always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepScale)) begin
-      early_i_q <= scale_tap(early_i[31:0], profile_i.tap_shift);
-      early_q_q <= scale_tap(early_i[63:32], profile_i.tap_shift);
-      prompt_i_q <= scale_tap(prompt_i[31:0], profile_i.tap_shift);
-      prompt_q_q <= scale_tap(prompt_i[63:32], profile_i.tap_shift);
-      late_i_q <= scale_tap(late_i[31:0], profile_i.tap_shift);
-      late_q_q <= scale_tap(late_i[63:32], profile_i.tap_shift);
-      prompt_zero_q <= (scale_tap(
-          prompt_i[31:0], profile_i.tap_shift
-      ) == '0) && (scale_tap(
-          prompt_i[63:32], profile_i.tap_shift
-      ) == '0);
-    end
-  end
 
   // State words
   loop_track_t track_q;
@@ -180,15 +138,20 @@ module mgb_loop_datapath
     end
   end
 
-  // Arithmetic units
-  logic cordic_valid;
-  logic [CordicWidth-1:0] cordic_x;
-  logic [CordicWidth-1:0] cordic_y;
-  logic cordic_out_valid;
-  logic [AngleWidth-1:0] cordic_angle;
-  logic [MagnitudeWidth-1:0] cordic_magnitude;
-  tag_t cordic_tag;
+  // Discriminators
+  prompt_t scaled_prompt_i;
+  prompt_t scaled_prompt_q;
+  logic signed [AngleWidth-1:0] phase_error;
+  logic signed [AngleWidth-1:0] frequency_error;
+  logic signed [AngleWidth-1:0] code_error;
+  operand_t magnitude_difference;
+  logic [ShiftWidth-1:0] recip_position;
+  logic [16:0] recip_mantissa;
+  logic [15:0] recip_seed;
+  accum_t newton;
+  accum_t quotient;
 
+  // MAC
   logic mac_valid;
   operand_t mac_a;
   operand_t mac_b;
@@ -198,113 +161,8 @@ module mgb_loop_datapath
   accum_t mac_result;
   tag_t mac_tag;
 
-  logic recip_out_valid;
-  logic recip_zero;
-  logic [ShiftWidth-1:0] recip_position;
-  logic [16:0] recip_mantissa;
-  logic [15:0] recip_seed;
-  tag_t recip_tag;
-
-  // FLL operands
-  accum_t cross_q;
-  accum_t dot_q;
-  logic [ShiftWidth-1:0] norm_shift_q;
-  logic [CordicWidth-1:0] frequency_x_q;
-  logic [CordicWidth-1:0] frequency_y_q;
-  logic frequency_zero_q;
-  logic [ArgumentWidth-1:0] ones;
-  logic [ShiftWidth-1:0] ones_length;
-
-  assign ones = ArgumentWidth'(cross_q ^ {AccumWidth{cross_q[AccumWidth-1]}}) |
-      ArgumentWidth'(dot_q ^ {AccumWidth{dot_q[AccumWidth-1]}});
-
-  always_comb begin
-    ones_length = '0;
-    for (int i = 0; i < ArgumentWidth; i++) begin
-      if (ones[i]) begin
-        ones_length = ShiftWidth'(i + 1);
-      end
-    end
-  end
-
-  logic [ShiftWidth-1:0] norm_shift;
-
-  assign norm_shift = (ones_length > ShiftWidth'(NormLimit)) ? ones_length - ShiftWidth'(NormLimit) :
-      '0;
-
-  always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepNormalize)) begin
-      norm_shift_q <= norm_shift;
-      frequency_zero_q <= (cross_q == '0) && (dot_q == '0);
-    end
-    if (active && step_is(step_i, StepShift)) begin
-      frequency_x_q <= CordicWidth'(dot_q >>> norm_shift_q);
-      frequency_y_q <= CordicWidth'(cross_q >>> norm_shift_q);
-    end
-  end
-
-  // CORDIC issue
-  always_comb begin
-    cordic_valid = 1'b0;
-    cordic_x = '0;
-    cordic_y = '0;
-    if (active) begin
-      unique case (step_i)
-        StepCordicEarly: begin
-          cordic_valid = 1'b1;
-          cordic_x = CordicWidth'(early_i_q);
-          cordic_y = CordicWidth'(early_q_q);
-        end
-        StepCordicLate: begin
-          cordic_valid = 1'b1;
-          cordic_x = CordicWidth'(late_i_q);
-          cordic_y = CordicWidth'(late_q_q);
-        end
-        StepCordicPrompt: begin
-          cordic_valid = 1'b1;
-          cordic_x = CordicWidth'(prompt_i_q);
-          cordic_y = CordicWidth'(prompt_q_q);
-        end
-        StepCordicFrequency: begin
-          cordic_valid = 1'b1;
-          cordic_x = frequency_x_q;
-          cordic_y = frequency_y_q;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  mgb_loop_cordic #(
-      .tag_t(tag_t)
-  ) u_cordic (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .in_valid_i     (cordic_valid),
-      .x_i            (cordic_x),
-      .y_i            (cordic_y),
-      .four_quadrant_i(1'b0),
-      .tag_i          (8'(step_i)),
-      .out_valid_o    (cordic_out_valid),
-      .angle_o        (cordic_angle),
-      .magnitude_o    (cordic_magnitude),
-      .tag_o          (cordic_tag)
-  );
-
-  // Captured results
+  // Filter results
   accum_t power_i_q;
-  logic [MagnitudeWidth-1:0] early_magnitude_q;
-  logic [MagnitudeWidth:0] magnitude_sum_q;
-  operand_t magnitude_difference_q;
-  logic signed [AngleWidth-1:0] phase_error_q;
-  logic signed [AngleWidth-1:0] frequency_error_q;
-  logic recip_zero_q;
-  logic [ShiftWidth-1:0] recip_position_q;
-  logic [16:0] recip_mantissa_q;
-  logic [15:0] recip_seed_q;
-  accum_t newton_q;
-  accum_t quotient_q;
-  logic signed [AngleWidth-1:0] code_error_q;
   logic [CarrierRateWidth-1:0] carrier_rate_q;
   logic signed [CarrierRateWidth:0] carrier_change_q;
   accum_t integral_q;
@@ -327,7 +185,7 @@ module mgb_loop_datapath
       .rst_ni               (rst_ni),
       .run_i                (active),
       .step_i               (step_i),
-      .prompt_i             (prompt_i_q),
+      .prompt_i             (scaled_prompt_i),
       .short_i              (short_i),
       .measured_i           (measured_q),
       .profile_i            (profile_i),
@@ -357,42 +215,42 @@ module mgb_loop_datapath
         StepCross1: begin
           mac_valid = 1'b1;
           mac_a = operand_t'($signed(track_q.prompt_i));
-          mac_b = operand_t'(prompt_q_q);
+          mac_b = operand_t'(scaled_prompt_q);
         end
         StepDot1: begin
           mac_valid = 1'b1;
           mac_a = operand_t'($signed(track_q.prompt_i));
-          mac_b = operand_t'(prompt_i_q);
+          mac_b = operand_t'(scaled_prompt_i);
         end
         StepPowerI: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(prompt_i_q);
-          mac_b = operand_t'(prompt_i_q);
+          mac_a = operand_t'(scaled_prompt_i);
+          mac_b = operand_t'(scaled_prompt_i);
           mac_shift = 6'd16;
         end
         StepCross: begin
           mac_valid = 1'b1;
           mac_a = -operand_t'($signed(track_q.prompt_q));
-          mac_b = operand_t'(prompt_i_q);
+          mac_b = operand_t'(scaled_prompt_i);
           mac_c = mac_result;
         end
         StepDot: begin
           mac_valid = 1'b1;
           mac_a = operand_t'($signed(track_q.prompt_q));
-          mac_b = operand_t'(prompt_q_q);
+          mac_b = operand_t'(scaled_prompt_q);
           mac_c = mac_result;
         end
         StepPower: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(prompt_q_q);
-          mac_b = operand_t'(prompt_q_q);
+          mac_a = operand_t'(scaled_prompt_q);
+          mac_b = operand_t'(scaled_prompt_q);
           mac_shift = 6'd16;
           mac_c = mac_result;
         end
         StepDifference: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(prompt_q_q);
-          mac_b = -operand_t'(prompt_q_q);
+          mac_a = operand_t'(scaled_prompt_q);
+          mac_b = -operand_t'(scaled_prompt_q);
           mac_shift = 6'd16;
           mac_c = power_i_q;
         end
@@ -418,35 +276,35 @@ module mgb_loop_datapath
         StepCarrier: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.pll_proportional.mantissa});
-          mac_b = gain_operand(phase_error_q);
+          mac_b = gain_operand(phase_error);
           mac_shift = profile_i.pll_proportional.shift;
           mac_c = filter_q.velocity;
         end
         StepIntegral: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
-          mac_b = gain_operand(phase_error_q);
+          mac_b = gain_operand(phase_error);
           mac_shift = profile_i.pll_integral.shift;
           mac_c = velocity_acceleration_q;
         end
         StepAcceleration: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.pll_acceleration.mantissa});
-          mac_b = gain_operand(phase_error_q);
+          mac_b = gain_operand(phase_error);
           mac_shift = profile_i.pll_acceleration.shift;
           mac_c = filter_q.acceleration;
         end
         StepNewton: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(recip_mantissa_q);
-          mac_b = -operand_t'(recip_seed_q);
+          mac_a = operand_t'(recip_mantissa);
+          mac_b = -operand_t'(recip_seed);
           mac_shift = 6'd8;
           mac_c = accum_t'(1) <<< 24;
         end
         StepQuotient: begin
           mac_valid = 1'b1;
-          mac_a = magnitude_difference_q;
-          mac_b = operand_t'(recip_seed_q);
+          mac_a = magnitude_difference;
+          mac_b = operand_t'(recip_seed);
           mac_shift = 6'd15;
         end
         StepAidLow: begin
@@ -458,9 +316,9 @@ module mgb_loop_datapath
         end
         StepDiscriminator: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(quotient_q);
-          mac_b = operand_t'(newton_q);
-          mac_shift = recip_position_q + 6'd9;
+          mac_a = operand_t'(quotient);
+          mac_b = operand_t'(newton);
+          mac_shift = recip_position + 6'd9;
         end
         StepAidHigh: begin
           mac_valid = 1'b1;
@@ -472,21 +330,21 @@ module mgb_loop_datapath
         StepVelocity: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.fll.mantissa});
-          mac_b = gain_operand(frequency_error_q);
+          mac_b = gain_operand(frequency_error);
           mac_shift = profile_i.fll.shift;
           mac_c = integral_q;
         end
         StepCode: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.dll_proportional.mantissa});
-          mac_b = gain_operand(code_error_q);
+          mac_b = gain_operand(code_error);
           mac_shift = profile_i.dll_proportional.shift;
           mac_c = mac_result;
         end
         StepBase: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.dll_integral.mantissa});
-          mac_b = gain_operand(code_error_q);
+          mac_b = gain_operand(code_error);
           mac_shift = profile_i.dll_integral.shift;
           mac_c = filter_q.code_base;
         end
@@ -511,20 +369,29 @@ module mgb_loop_datapath
       .tag_o      (mac_tag)
   );
 
-  mgb_loop_recip #(
-      .tag_t(tag_t)
-  ) u_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (active && step_is(step_i, StepRecip)),
-      .operand_i  (ArgumentWidth'(magnitude_sum_q)),
-      .tag_i      (8'(step_i)),
-      .out_valid_o(recip_out_valid),
-      .zero_o     (recip_zero),
-      .position_o (recip_position),
-      .mantissa_o (recip_mantissa),
-      .seed_o     (recip_seed),
-      .tag_o      (recip_tag)
+  mgb_loop_discriminator u_discriminator (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .run_i                 (active),
+      .step_i                (step_i),
+      .early_i               (early_i),
+      .prompt_i              (prompt_i),
+      .late_i                (late_i),
+      .tap_shift_i           (profile_i.tap_shift),
+      .fll_wide_i            (profile_i.fll_wide),
+      .measured_i            (measured_q),
+      .mac_result_i          (mac_result),
+      .prompt_i_o            (scaled_prompt_i),
+      .prompt_q_o            (scaled_prompt_q),
+      .phase_error_o         (phase_error),
+      .frequency_error_o     (frequency_error),
+      .code_error_o          (code_error),
+      .magnitude_difference_o(magnitude_difference),
+      .recip_position_o      (recip_position),
+      .recip_mantissa_o      (recip_mantissa),
+      .recip_seed_o          (recip_seed),
+      .newton_o              (newton),
+      .quotient_o            (quotient)
   );
 
   // Result capture, each at its issue step plus the unit latency
@@ -532,22 +399,6 @@ module mgb_loop_datapath
     if (active) begin
       unique case (step_i)
         6'd9: power_i_q <= mac_result;
-        6'd11: cross_q <= mac_result;
-        6'd12: dot_q <= mac_result;
-        6'd19: early_magnitude_q <= cordic_magnitude;
-        6'd20: begin
-          magnitude_sum_q <= (MagnitudeWidth + 1)'(early_magnitude_q) +
-              (MagnitudeWidth + 1)'(cordic_magnitude);
-          magnitude_difference_q <= operand_t'((MagnitudeWidth + 1)'(early_magnitude_q) -
-                                               (MagnitudeWidth + 1)'(cordic_magnitude));
-        end
-        6'd21: phase_error_q <= prompt_zero_q ? '0 : cordic_angle;
-        6'd24: begin
-          recip_zero_q <= recip_zero;
-          recip_position_q <= recip_position;
-          recip_mantissa_q <= recip_mantissa;
-          recip_seed_q <= recip_seed;
-        end
         6'd26: carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
         6'd27: begin
           integral_q <= mac_result;
@@ -558,10 +409,6 @@ module mgb_loop_datapath
           ));
         end
         6'd28: acceleration_q <= mac_result;
-        6'd29: newton_q <= mac_result;
-        6'd30: quotient_q <= mac_result;
-        6'd32: frequency_error_q <= (frequency_zero_q || !measured_q) ? '0 : cordic_angle;
-        6'd35: code_error_q <= recip_zero_q ? '0 : mac_result[AngleWidth-1:0];
         6'd37: velocity_q <= mac_result;
         6'd41: base_q <= mac_result;
         default: ;
@@ -591,7 +438,7 @@ module mgb_loop_datapath
       .continuous_i   (continuous_q),
       .prompt_valid_i (track_q.prompt_valid),
       .pll_lock_i     (track_q.pll_lock),
-      .prompt_i       (prompt_i_q),
+      .prompt_i       (scaled_prompt_i),
       .stored_prompt_i(track_q.prompt_i),
       .int_periods_i  (int_periods_i),
       .bit_period_i   (profile_i.bit_period),
@@ -645,8 +492,8 @@ module mgb_loop_datapath
     if (short_i) begin
       track_next.prompt_valid = 1'b0;
     end else begin
-      track_next.prompt_i = prompt_i_q;
-      track_next.prompt_q = prompt_q_q;
+      track_next.prompt_i = scaled_prompt_i;
+      track_next.prompt_q = scaled_prompt_q;
       track_next.prompt_valid = 1'b1;
       track_next.pll_lock = pll_lock_q;
       if (window_end_q) begin
@@ -664,7 +511,7 @@ module mgb_loop_datapath
   assign histogram_o = histogram_next;
 
   // Loop results and command
-  assign results_o = short_i ? '0 : {frequency_error_q, code_error_q, phase_error_q};
+  assign results_o = short_i ? '0 : {frequency_error, code_error, phase_error};
   assign has_command_o = !short_i;
   assign carrier_rate_o = short_i ? '0 : carrier_rate_q;
   // The code rate leaves the MAC in the step the command is loaded
@@ -673,32 +520,17 @@ module mgb_loop_datapath
   assign int_count_o = short_i ? '0 : align_count;
 
   logic unused;
-  assign unused = ^{cordic_out_valid, cordic_tag, mac_out_valid, mac_tag, recip_out_valid,
-                    recip_tag, quotient_q[AccumWidth-1:OperandWidth],
-                    newton_q[AccumWidth-1:OperandWidth],
-                    histogram_q.reserved};
+  assign unused = ^{mac_out_valid, mac_tag, quotient[AccumWidth-1:OperandWidth],
+                    newton[AccumWidth-1:OperandWidth], histogram_q.reserved};
 
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == 6'd11 |-> mac_out_valid && mac_tag == 8'(StepCross));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd21 |-> cordic_out_valid &&
-                   cordic_tag == 8'(StepCordicPrompt));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd32 |-> cordic_out_valid &&
-                   cordic_tag == 8'(StepCordicFrequency));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd24 |-> recip_out_valid && recip_tag == 8'(StepRecip));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == 6'd40 |-> mac_out_valid && mac_tag == 8'(StepCode));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == 6'd41 |-> mac_out_valid && mac_tag == 8'(StepBase));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active && step_i == StepShift |-> $signed(
-      dot_q >>> norm_shift_q
-  ) >= -(64'sd1 <<< 22) && $signed(
-      dot_q >>> norm_shift_q
-  ) < (64'sd1 <<< 22));
 `endif
 
 endmodule

@@ -80,6 +80,7 @@ package mgb_loop_pkg;
 
   // Profile fields
   typedef struct packed {
+    logic        fll_wide;
     logic [3:0]  cn0_hysteresis;
     logic [7:0]  cn0_threshold;
     logic [15:0] time_offset;
@@ -116,6 +117,7 @@ package mgb_loop_pkg;
     fields.cn0_window = profile.word[4][14:12];
     fields.lock_shift = profile.word[4][17:15];
     fields.lock_fraction = profile.word[4][23:18];
+    fields.fll_wide = profile.word[4][24];
     fields.time_offset = profile.word[5][15:0];
     fields.cn0_threshold = profile.word[5][23:16];
     fields.cn0_hysteresis = profile.word[5][27:24];

@@ -1,0 +1,208 @@
+// Correlator carrier wipe-off and tap sums
+//
+// We scale every lane's sample by the 3-bit cosine and sine of its phase
+// sector, wipe the carrier off, and add the lanes per tap with the replica
+// sign into a closing sum for lanes before the split and an opening sum for
+// the rest. The stages run at one group per cycle with no stall, and the
+// accumulator control rides along unchanged.
+module mgb_corr_wipe
+  import mgb_pkg::*;
+#(
+    parameter type control_t = logic,
+    parameter int unsigned SplitWidth = 4,
+    parameter int unsigned PartWidth = 11,
+    localparam int unsigned Components = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Group with its lane phase sectors
+    input logic                                    valid_i,
+    input control_t                                control_i,
+    input logic        [     Lanes-1:0][      3:0] sector_i,
+    input mgb_sample_t [     Lanes-1:0]            samples_i,
+    input logic        [   NumTaps-1:0][Lanes-1:0] replica_i,
+    input logic        [SplitWidth-1:0]            split_i,
+
+    // Partial sums on each side of the split
+    output logic                                                  valid_o,
+    output control_t                                              control_o,
+    output logic     [NumTaps-1:0][Components-1:0][PartWidth-1:0] closing_o,
+    output logic     [NumTaps-1:0][Components-1:0][PartWidth-1:0] opening_o
+);
+
+  localparam int unsigned LevelWidth = 5;
+  localparam int unsigned ProductWidth = 8;
+  localparam int unsigned WipeWidth = 8;
+  localparam int unsigned PairWidth = 9;
+
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [WipeWidth-1:0] wipe_t;
+  typedef logic signed [PairWidth-1:0] pair_t;
+  typedef logic signed [PartWidth-1:0] part_t;
+
+  function automatic logic signed [2:0] sine(input logic [3:0] k);
+    unique case (k)
+      4'd0, 4'd7: return 3'sd1;
+      4'd1, 4'd2, 4'd5, 4'd6: return 3'sd2;
+      4'd3, 4'd4: return 3'sd3;
+      4'd8, 4'd15: return -3'sd1;
+      4'd9, 4'd10, 4'd13, 4'd14: return -3'sd2;
+      default: return -3'sd3;
+    endcase
+  endfunction
+
+  function automatic logic signed [2:0] cosine(input logic [3:0] k);
+    return sine(k + 4'd4);
+  endfunction
+
+  function automatic logic signed [LevelWidth-1:0] level(input sample_code_t code);
+    return {code, 1'b1};
+  endfunction
+
+  function automatic product_t scale(input logic signed [LevelWidth-1:0] value,
+                                     input logic signed [2:0] factor);
+    return product_t'(value) * product_t'(factor);
+  endfunction
+
+  // Stage 2: sine and cosine, products
+  logic s3_valid_q;
+  control_t s3_control_q;
+  logic [SplitWidth-1:0] s3_split_q;
+  logic [NumTaps-1:0][Lanes-1:0] s3_replica_q;
+  product_t [Lanes-1:0] s3_i_cos_q;
+  product_t [Lanes-1:0] s3_q_sin_q;
+  product_t [Lanes-1:0] s3_q_cos_q;
+  product_t [Lanes-1:0] s3_i_sin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q   <= 1'b0;
+      s3_control_q <= '0;
+    end else begin
+      s3_valid_q   <= valid_i;
+      s3_control_q <= control_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_split_q   <= split_i;
+    s3_replica_q <= replica_i;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s3_i_cos_q[lane] <= scale(level(samples_i[lane].i), cosine(sector_i[lane]));
+      s3_q_sin_q[lane] <= scale(level(samples_i[lane].q), sine(sector_i[lane]));
+      s3_q_cos_q[lane] <= scale(level(samples_i[lane].q), cosine(sector_i[lane]));
+      s3_i_sin_q[lane] <= scale(level(samples_i[lane].i), sine(sector_i[lane]));
+    end
+  end
+
+  // Stage 3: wipe-off
+  logic s4_valid_q;
+  control_t s4_control_q;
+  logic [SplitWidth-1:0] s4_split_q;
+  logic [NumTaps-1:0][Lanes-1:0] s4_replica_q;
+  wipe_t [Components-1:0][Lanes-1:0] s4_wipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q   <= 1'b0;
+      s4_control_q <= '0;
+    end else begin
+      s4_valid_q   <= s3_valid_q;
+      s4_control_q <= s3_control_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_split_q   <= s3_split_q;
+    s4_replica_q <= s3_replica_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s4_wipe_q[0][lane] <= wipe_t'(s3_i_cos_q[lane]) + wipe_t'(s3_q_sin_q[lane]);
+      s4_wipe_q[1][lane] <= wipe_t'(s3_q_cos_q[lane]) - wipe_t'(s3_i_sin_q[lane]);
+    end
+  end
+
+  // Stage 4: replica sign and pair sums on each side of the split
+  logic s5_valid_q;
+  control_t s5_control_q;
+  pair_t [NumTaps-1:0][Components-1:0][Lanes/2-1:0] s5_closing_q;
+  pair_t [NumTaps-1:0][Components-1:0][Lanes/2-1:0] s5_opening_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q   <= 1'b0;
+      s5_control_q <= '0;
+    end else begin
+      s5_valid_q   <= s4_valid_q;
+      s5_control_q <= s4_control_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int tap = 0; tap < NumTaps; tap++) begin
+      for (int component = 0; component < Components; component++) begin
+        for (int pair = 0; pair < Lanes / 2; pair++) begin
+          pair_t closing_sum;
+          pair_t opening_sum;
+          closing_sum = '0;
+          opening_sum = '0;
+          for (int half = 0; half < 2; half++) begin
+            int lane;
+            pair_t value;
+            lane  = 2 * pair + half;
+            value = pair_t'(s4_wipe_q[component][lane]);
+            if (s4_replica_q[tap][lane]) begin
+              value = -value;
+            end
+            if (SplitWidth'(lane) < s4_split_q) begin
+              closing_sum = closing_sum + value;
+            end else begin
+              opening_sum = opening_sum + value;
+            end
+          end
+          s5_closing_q[tap][component][pair] <= closing_sum;
+          s5_opening_q[tap][component][pair] <= opening_sum;
+        end
+      end
+    end
+  end
+
+  // Stage 5: partial sums
+  logic s6_valid_q;
+  control_t s6_control_q;
+  part_t [NumTaps-1:0][Components-1:0] s6_closing_q;
+  part_t [NumTaps-1:0][Components-1:0] s6_opening_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid_q   <= 1'b0;
+      s6_control_q <= '0;
+    end else begin
+      s6_valid_q   <= s5_valid_q;
+      s6_control_q <= s5_control_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int tap = 0; tap < NumTaps; tap++) begin
+      for (int component = 0; component < Components; component++) begin
+        part_t closing_sum;
+        part_t opening_sum;
+        closing_sum = '0;
+        opening_sum = '0;
+        for (int pair = 0; pair < Lanes / 2; pair++) begin
+          closing_sum = closing_sum + part_t'(s5_closing_q[tap][component][pair]);
+          opening_sum = opening_sum + part_t'(s5_opening_q[tap][component][pair]);
+        end
+        s6_closing_q[tap][component] <= closing_sum;
+        s6_opening_q[tap][component] <= opening_sum;
+      end
+    end
+  end
+
+  assign valid_o   = s6_valid_q;
+  assign control_o = s6_control_q;
+  assign closing_o = s6_closing_q;
+  assign opening_o = s6_opening_q;
+
+endmodule

@@ -1,0 +1,301 @@
+// Loop engine discriminators
+//
+// We scale the three taps, run early, late, prompt and the FLL cross-dot pair through the
+// CORDIC, and normalize early minus late with the reciprocal seed and the Newton and quotient
+// products that the MAC returns. Each result register is loaded at one step of the dump
+// program, and the filters read them at the steps the specification gives.
+module mgb_loop_discriminator
+  import mgb_pkg::*;
+  import mgb_loop_pkg::*;
+#(
+    localparam int unsigned OperandWidth = 25,
+    localparam int unsigned AccumWidth   = 64,
+    localparam int unsigned AngleWidth   = 16,
+    localparam int unsigned ShiftWidth   = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic run_i,
+    input logic [StepWidth-1:0] step_i,
+
+    // Dump taps and continuity
+    input logic [63:0] early_i,
+    input logic [63:0] prompt_i,
+    input logic [63:0] late_i,
+    input logic [ 2:0] tap_shift_i,
+    input logic        fll_wide_i,
+    input logic        measured_i,
+
+    // MAC results
+    input logic signed [AccumWidth-1:0] mac_result_i,
+
+    // Scaled prompt
+    output logic signed [PromptWidth-1:0] prompt_i_o,
+    output logic signed [PromptWidth-1:0] prompt_q_o,
+
+    // Discriminators and the normalization operands
+    output logic signed [AngleWidth-1:0] phase_error_o,
+    output logic signed [AngleWidth-1:0] frequency_error_o,
+    output logic signed [AngleWidth-1:0] code_error_o,
+    output logic signed [OperandWidth-1:0] magnitude_difference_o,
+    output logic [ShiftWidth-1:0] recip_position_o,
+    output logic [16:0] recip_mantissa_o,
+    output logic [15:0] recip_seed_o,
+    output logic signed [AccumWidth-1:0] newton_o,
+    output logic signed [AccumWidth-1:0] quotient_o
+);
+
+  localparam int unsigned CordicWidth = 24;
+  localparam int unsigned MagnitudeWidth = 27;
+  localparam int unsigned ArgumentWidth = 48;
+  localparam int unsigned NormLimit = 22;
+
+  typedef logic signed [PromptWidth-1:0] prompt_t;
+  typedef logic signed [OperandWidth-1:0] operand_t;
+  typedef logic signed [AccumWidth-1:0] accum_t;
+  typedef logic [7:0] tag_t;
+
+  // Steps
+  localparam logic [StepWidth-1:0] StepScale = 6'd1;
+  localparam logic [StepWidth-1:0] StepCordicEarly = 6'd2;
+  localparam logic [StepWidth-1:0] StepCordicLate = 6'd3;
+  localparam logic [StepWidth-1:0] StepCordicPrompt = 6'd4;
+  localparam logic [StepWidth-1:0] StepCordicFrequency = 6'd15;
+  localparam logic [StepWidth-1:0] StepNormalize = 6'd13;
+  localparam logic [StepWidth-1:0] StepShift = 6'd14;
+  localparam logic [StepWidth-1:0] StepRecip = 6'd21;
+
+  function automatic logic step_is(input logic [StepWidth-1:0] step,
+                                   input logic [StepWidth-1:0] target);
+    return step == target;
+  endfunction
+
+  function automatic prompt_t scale_tap(input logic [31:0] value, input logic [2:0] shift);
+    logic signed [31:0] shifted;
+    localparam logic signed [31:0] Limit = 32'sd4194303;
+    shifted = $signed(value) >>> shift;
+    if (shifted > Limit) begin
+      return prompt_t'(Limit);
+    end else if (shifted < -Limit) begin
+      return prompt_t'(-Limit);
+    end
+    return prompt_t'(shifted);
+  endfunction
+
+  logic active;
+  assign active = run_i;
+
+  // Scaled taps
+  prompt_t early_i_q, early_q_q, prompt_i_q, prompt_q_q, late_i_q, late_q_q;
+  logic prompt_zero_q;
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepScale)) begin
+      early_i_q <= scale_tap(early_i[31:0], tap_shift_i);
+      early_q_q <= scale_tap(early_i[63:32], tap_shift_i);
+      prompt_i_q <= scale_tap(prompt_i[31:0], tap_shift_i);
+      prompt_q_q <= scale_tap(prompt_i[63:32], tap_shift_i);
+      late_i_q <= scale_tap(late_i[31:0], tap_shift_i);
+      late_q_q <= scale_tap(late_i[63:32], tap_shift_i);
+      prompt_zero_q <= (scale_tap(
+          prompt_i[31:0], tap_shift_i
+      ) == '0) && (scale_tap(
+          prompt_i[63:32], tap_shift_i
+      ) == '0);
+    end
+  end
+
+  assign prompt_i_o = prompt_i_q;
+  assign prompt_q_o = prompt_q_q;
+
+  // FLL operands
+  accum_t cross_q;
+  accum_t dot_q;
+  logic [ShiftWidth-1:0] norm_shift_q;
+  logic [CordicWidth-1:0] frequency_x_q;
+  logic [CordicWidth-1:0] frequency_y_q;
+  logic frequency_zero_q;
+  logic [ArgumentWidth-1:0] ones;
+  logic [ShiftWidth-1:0] ones_length;
+
+  assign ones = ArgumentWidth'(cross_q ^ {AccumWidth{cross_q[AccumWidth-1]}}) |
+      ArgumentWidth'(dot_q ^ {AccumWidth{dot_q[AccumWidth-1]}});
+
+  always_comb begin
+    ones_length = '0;
+    for (int i = 0; i < ArgumentWidth; i++) begin
+      if (ones[i]) begin
+        ones_length = ShiftWidth'(i + 1);
+      end
+    end
+  end
+
+  logic [ShiftWidth-1:0] norm_shift;
+
+  assign norm_shift = (ones_length > ShiftWidth'(NormLimit)) ? ones_length - ShiftWidth'(NormLimit) :
+      '0;
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepNormalize)) begin
+      norm_shift_q <= norm_shift;
+      frequency_zero_q <= (cross_q == '0) && (dot_q == '0);
+    end
+    if (active && step_is(step_i, StepShift)) begin
+      frequency_x_q <= CordicWidth'(dot_q >>> norm_shift_q);
+      frequency_y_q <= CordicWidth'(cross_q >>> norm_shift_q);
+    end
+  end
+
+  // CORDIC issue
+  logic cordic_valid;
+  logic [CordicWidth-1:0] cordic_x;
+  logic [CordicWidth-1:0] cordic_y;
+  logic cordic_out_valid;
+  logic [AngleWidth-1:0] cordic_angle;
+  logic [MagnitudeWidth-1:0] cordic_magnitude;
+  tag_t cordic_tag;
+
+  always_comb begin
+    cordic_valid = 1'b0;
+    cordic_x = '0;
+    cordic_y = '0;
+    if (active) begin
+      unique case (step_i)
+        StepCordicEarly: begin
+          cordic_valid = 1'b1;
+          cordic_x = CordicWidth'(early_i_q);
+          cordic_y = CordicWidth'(early_q_q);
+        end
+        StepCordicLate: begin
+          cordic_valid = 1'b1;
+          cordic_x = CordicWidth'(late_i_q);
+          cordic_y = CordicWidth'(late_q_q);
+        end
+        StepCordicPrompt: begin
+          cordic_valid = 1'b1;
+          cordic_x = CordicWidth'(prompt_i_q);
+          cordic_y = CordicWidth'(prompt_q_q);
+        end
+        StepCordicFrequency: begin
+          cordic_valid = 1'b1;
+          cordic_x = frequency_x_q;
+          cordic_y = frequency_y_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  mgb_loop_cordic #(
+      .tag_t(tag_t)
+  ) u_cordic (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (cordic_valid),
+      .x_i            (cordic_x),
+      .y_i            (cordic_y),
+      .four_quadrant_i(fll_wide_i && step_i == StepCordicFrequency),
+      .tag_i          (8'(step_i)),
+      .out_valid_o    (cordic_out_valid),
+      .angle_o        (cordic_angle),
+      .magnitude_o    (cordic_magnitude),
+      .tag_o          (cordic_tag)
+  );
+
+  // Reciprocal seed of the magnitude sum
+  logic [MagnitudeWidth-1:0] early_magnitude_q;
+  logic [MagnitudeWidth:0] magnitude_sum_q;
+  operand_t magnitude_difference_q;
+  logic recip_out_valid;
+  logic recip_zero;
+  logic [ShiftWidth-1:0] recip_position;
+  logic [16:0] recip_mantissa;
+  logic [15:0] recip_seed;
+  tag_t recip_tag;
+
+  mgb_loop_recip #(
+      .tag_t(tag_t)
+  ) u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (active && step_is(step_i, StepRecip)),
+      .operand_i  (ArgumentWidth'(magnitude_sum_q)),
+      .tag_i      (8'(step_i)),
+      .out_valid_o(recip_out_valid),
+      .zero_o     (recip_zero),
+      .position_o (recip_position),
+      .mantissa_o (recip_mantissa),
+      .seed_o     (recip_seed),
+      .tag_o      (recip_tag)
+  );
+
+  // Result capture, each at its issue step plus the unit latency
+  logic signed [AngleWidth-1:0] phase_error_q;
+  logic signed [AngleWidth-1:0] frequency_error_q;
+  logic signed [AngleWidth-1:0] code_error_q;
+  logic recip_zero_q;
+  logic [ShiftWidth-1:0] recip_position_q;
+  logic [16:0] recip_mantissa_q;
+  logic [15:0] recip_seed_q;
+  accum_t newton_q;
+  accum_t quotient_q;
+
+  always_ff @(posedge clk_i) begin
+    if (active) begin
+      unique case (step_i)
+        6'd11:   cross_q <= mac_result_i;
+        6'd12:   dot_q <= mac_result_i;
+        6'd19:   early_magnitude_q <= cordic_magnitude;
+        6'd20: begin
+          magnitude_sum_q <= (MagnitudeWidth + 1)'(early_magnitude_q) +
+              (MagnitudeWidth + 1)'(cordic_magnitude);
+          magnitude_difference_q <= operand_t'((MagnitudeWidth + 1)'(early_magnitude_q) -
+                                               (MagnitudeWidth + 1)'(cordic_magnitude));
+        end
+        6'd21:   phase_error_q <= prompt_zero_q ? '0 : cordic_angle;
+        6'd24: begin
+          recip_zero_q <= recip_zero;
+          recip_position_q <= recip_position;
+          recip_mantissa_q <= recip_mantissa;
+          recip_seed_q <= recip_seed;
+        end
+        6'd29:   newton_q <= mac_result_i;
+        6'd30:   quotient_q <= mac_result_i;
+        6'd32:   frequency_error_q <= (frequency_zero_q || !measured_i) ? '0 : cordic_angle;
+        6'd35:   code_error_q <= recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign phase_error_o = phase_error_q;
+  assign frequency_error_o = frequency_error_q;
+  assign code_error_o = code_error_q;
+  assign magnitude_difference_o = magnitude_difference_q;
+  assign recip_position_o = recip_position_q;
+  assign recip_mantissa_o = recip_mantissa_q;
+  assign recip_seed_o = recip_seed_q;
+  assign newton_o = newton_q;
+  assign quotient_o = quotient_q;
+
+  logic unused;
+  assign unused = ^{cordic_out_valid, cordic_tag, recip_out_valid, recip_tag};
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == 6'd21 |-> cordic_out_valid &&
+                   cordic_tag == 8'(StepCordicPrompt));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == 6'd32 |-> cordic_out_valid &&
+                   cordic_tag == 8'(StepCordicFrequency));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == 6'd24 |-> recip_out_valid && recip_tag == 8'(StepRecip));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active && step_i == StepShift |-> $signed(
+      dot_q >>> norm_shift_q
+  ) >= -(64'sd1 <<< 22) && $signed(
+      dot_q >>> norm_shift_q
+  ) < (64'sd1 <<< 22));
+`endif
+
+endmodule
