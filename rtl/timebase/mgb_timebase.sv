@@ -276,45 +276,57 @@ module mgb_timebase #(
   // Epoch schedule
   // The next epoch and the one after it are kept precomputed from registers,
   // so a consumed epoch only moves registers and no add sits behind the
-  // block compare. After a load, and after the second of two epochs taken
-  // in consecutive cycles, the schedule waits one cycle to form the next one.
-  logic                        epoch_on_q;
-  logic                        epoch_next_ok_q;
-  logic                        epoch_after_ok_q;
-  logic [SampleIndexWidth-1:0] epoch_current_q;
-  logic [SampleIndexWidth-1:0] epoch_next_q;
-  logic [SampleIndexWidth-1:0] epoch_after_q;
-  logic [EpochPeriodWidth-1:0] epoch_period_q;
-  logic                        epoch_cancelled_q;
-  logic [SampleIndexWidth-1:0] epoch_current_sum;
-  logic [SampleIndexWidth-1:0] epoch_next_sum;
+  // block compare. Each index-plus-period add takes two cycles: the lower
+  // halves are added and the upper half and its increment registered first,
+  // and the carry selects between them in the second cycle. After a load, and
+  // after the second of two epochs taken in consecutive cycles, the schedule
+  // waits a few cycles to form the next one.
+  localparam int unsigned EpochHighWidth = SampleIndexWidth - EpochPeriodWidth;
 
-  // Index plus period as two 32-bit halves, with the upper half selected by
-  // the lower carry, so no add is wider than 32 bits
-  function automatic logic [SampleIndexWidth-1:0] epoch_add(
-      input logic [SampleIndexWidth-1:0] index, input logic [EpochPeriodWidth-1:0] period);
+  typedef struct packed {
     logic [EpochPeriodWidth:0] low;
-    logic [SampleIndexWidth-EpochPeriodWidth-1:0] high;
-    logic [SampleIndexWidth-EpochPeriodWidth-1:0] high_carry;
-    low = {1'b0, index[EpochPeriodWidth-1:0]} + {1'b0, period};
-    high = index[SampleIndexWidth-1:EpochPeriodWidth];
-    high_carry = high + 1'b1;
-    return {low[EpochPeriodWidth] ? high_carry : high, low[EpochPeriodWidth-1:0]};
+    logic [EpochHighWidth-1:0] high;
+    logic [EpochHighWidth-1:0] high_carry;
+  } epoch_part_t;
+
+  function automatic epoch_part_t epoch_part(input logic [SampleIndexWidth-1:0] index,
+                                             input logic [EpochPeriodWidth-1:0] period);
+    epoch_part_t part;
+    part.low = {1'b0, index[EpochPeriodWidth-1:0]} + {1'b0, period};
+    part.high = index[SampleIndexWidth-1:EpochPeriodWidth];
+    part.high_carry = part.high + 1'b1;
+    return part;
   endfunction
 
-  assign epoch_current_sum = epoch_add(epoch_current_q, epoch_period_q);
-  assign epoch_next_sum = epoch_add(epoch_next_q, epoch_period_q);
+  function automatic logic [SampleIndexWidth-1:0] epoch_join(input epoch_part_t part);
+    return {
+      part.low[EpochPeriodWidth] ? part.high_carry : part.high, part.low[EpochPeriodWidth-1:0]
+    };
+  endfunction
 
-  logic                       block_take;
-  logic                       block_is_restart;
-  logic [BlockIndexWidth-1:0] epoch_block;
-  logic                       epoch_here;
-  logic                       epoch_late;
-  logic                       epoch_tag;
-  logic                       epoch_consume;
-  logic                       epoch_cancel;
-  logic                       epoch_wait;
-  logic                       tag_free;
+  logic                               epoch_on_q;
+  logic                               epoch_next_ok_q;
+  logic                               epoch_after_ok_q;
+  logic        [SampleIndexWidth-1:0] epoch_current_q;
+  logic        [SampleIndexWidth-1:0] epoch_next_q;
+  logic        [SampleIndexWidth-1:0] epoch_after_q;
+  logic        [EpochPeriodWidth-1:0] epoch_period_q;
+  logic                               epoch_cancelled_q;
+  epoch_part_t                        current_part_q;
+  logic                               current_part_ok_q;
+  epoch_part_t                        next_part_q;
+  logic                               next_part_ok_q;
+
+  logic                               block_take;
+  logic                               block_is_restart;
+  logic        [ BlockIndexWidth-1:0] epoch_block;
+  logic                               epoch_here;
+  logic                               epoch_late;
+  logic                               epoch_tag;
+  logic                               epoch_consume;
+  logic                               epoch_cancel;
+  logic                               epoch_wait;
+  logic                               tag_free;
 
   assign block_is_restart = block_i.kind == BlockRestart;
   assign epoch_block = epoch_current_q[SampleIndexWidth-1:BlockOffsetWidth];
@@ -339,20 +351,30 @@ module mgb_timebase #(
       epoch_after_q     <= '0;
       epoch_period_q    <= '0;
       epoch_cancelled_q <= 1'b0;
+      current_part_q    <= '0;
+      current_part_ok_q <= 1'b0;
+      next_part_q       <= '0;
+      next_part_ok_q    <= 1'b0;
     end else begin
       epoch_cancelled_q <= epoch_cancel;
 
-      // The epoch after next is valid only when formed from an unchanged
-      // next epoch.
-      epoch_after_q    <= epoch_next_sum;
-      epoch_after_ok_q <= epoch_next_ok_q && !epoch_consume;
+      // First step of both adds. A part is valid only when formed from a
+      // register that does not change at this edge.
+      current_part_q    <= epoch_part(epoch_current_q, epoch_period_q);
+      current_part_ok_q <= !epoch_consume && !epoch_load_i;
+      next_part_q       <= epoch_part(epoch_next_q, epoch_period_q);
+      next_part_ok_q    <= epoch_next_ok_q && !epoch_consume && !epoch_load_i;
+
+      // Second step of the add for the epoch after next
+      epoch_after_q     <= epoch_join(next_part_q);
+      epoch_after_ok_q  <= next_part_ok_q && !epoch_consume && !epoch_load_i;
 
       if (epoch_consume) begin
         epoch_current_q <= epoch_next_q;
         epoch_next_q    <= epoch_after_q;
         epoch_next_ok_q <= epoch_after_ok_q;
-      end else if (!epoch_next_ok_q) begin
-        epoch_next_q    <= epoch_current_sum;
+      end else if (!epoch_next_ok_q && current_part_ok_q) begin
+        epoch_next_q    <= epoch_join(current_part_q);
         epoch_next_ok_q <= 1'b1;
       end
 
