@@ -135,11 +135,13 @@ carries no BOC subcarrier. A frame may not pause, so the code-memory words
 that a frame needs (at most five for a 1 ms code at 1.023 Mcps) are read
 before it starts, and tracking keeps its priority on the code memory. In a
 standard search ``P0 = 0``, so the 2,048 points are one period of a 1 ms
-code. The generator holds five words, fetched in the order that
+code. In a segment search ``P0`` is the phase of the slice (see `Segment
+search`_). The generator holds five words, fetched in the order that
 the frame uses them (after the word that holds chip ``L - 1`` comes the
 base word again), so a memory code in a standard search must need at most
-five words per frame, as a 1 ms code at 1.023 Mcps does. The forward FFT takes ``r[m] * 2^10`` as I and zero as Q, which
-stays within ±31,744 for D up to 31.
+five words per frame, as a 1 ms code at 1.023 Mcps does. The forward FFT
+takes ``r[m] * 2^10`` as I and zero as Q, which stays within ±31,744 for D
+up to 31.
 
 FFT
 ---
@@ -447,10 +449,6 @@ overflow                  a forward or inverse frame of the code's search
 Segment search
 --------------
 
-The segment search below is not built in this release, and a START with
-SEGMENT set is refused. The rules stand for the model and for a later
-release.
-
 A code longer than a block is searched through a window of hypotheses that
 software sets from aiding. Hypothesis ``h`` says that the code phase at
 point 0 of the snapshot is ``Q + h * D * R``, where ``Q`` is the window's
@@ -463,23 +461,61 @@ from phase
 
 ``Q + (1,025 s + 1,024 + 2,048 j) * D * R``
 
-followed by 1,024 zero points. Lags 0 to 1,024 of the inverse FFT do not
-wrap around the frame, so they are linear correlations, and lag ``t`` of
-segment ``s`` is hypothesis ``h = 1,025 s + 1,024 - t``. Lags 1,025 to
-2,047 never reach the tracker or the noise floor. The tracker keeps ``h``
+taken modulo the code length, followed by 1,024 zero points. Lags 0 to
+1,024 of the inverse FFT do not wrap around the frame, so they are linear
+correlations, and lag ``t`` of segment ``s`` is hypothesis
+``h = 1,025 s + 1,024 - t``. Lags 1,025 to 2,047 never reach the tracker
+or the noise floor. The tracker keeps ``h``
 in place of the lag, and hypotheses that differ by one are neighbours, also
 across a segment boundary, with no wrap at the ends of the window. For
 example, with ``Q`` at chip 0 and the signal's code phase at point 0 equal
 to 1,500 points (749.3 chips), the peak appears at lag 549 of segment 1.
 
+The noise floor of a segment search divides by ``N = 1,025 × bins × G``,
+and a search of 63 segments reaches hypothesis 64,574, which still fits
+the 16-bit lag field.
+
 Each block needs its own slice, so the code-spectrum RAM is rewritten
 before every signal frame. Every signal frame therefore follows its own
 replica frame, and the search runs at half rate in the order segment, bin,
-block. A slice can start at any chip, so a segment search takes its chips
-from the code memory only (an LFSR code can be loaded there for it). The
-slice's words (at most three 256-chip words at 1.023 Mcps) are read before
-its frame starts. Coherent integration is 1,024 points (0.5 ms), so a
-segment search is 3 dB less sensitive than a standard search.
+block. The slices of a segment are the same for every bin, but the RAM
+holds one spectrum, so they are made again for each bin. Coherent
+integration is 1,024 points (0.5 ms), so a segment search is 3 dB less
+sensitive than a standard search.
+
+A START with SEGMENT set searches code table entry 0 alone. Its result is
+that of code 0, and the overflow flag also covers every replica slice. The
+registers are given in the interface document, and the START is refused
+unless all of the following hold:
+
+* the code count is 1 and ``G`` is 1 to 63,
+* the signal of code table entry 0 is a memory code of at least 2,048
+  chips,
+* the chip index of ``Q`` is below the code length,
+* the bin count and the rate are valid as in a standard search.
+
+A slice can start at any chip, so a segment search takes its chips from
+the code memory only (an LFSR code can be loaded there for it). Chip ``c``
+of a memory code is bit ``c mod 256`` of word ``base + floor(c / 256)``.
+The generator reads five words before the slice starts, beginning with the
+word that holds the slice's first chip, and after the word that holds chip
+``L - 1`` comes the base word again. A slice covers at most
+``1,024 D R + 1`` chips, so five words hold every slice when ``D R`` is at
+most 3/4 chip, and software must keep to that. At 1.023 Mcps and D = 20 a
+slice covers about 512 chips, which is three words, or four when the slice
+wraps at the end of a code whose length is not a multiple of 256.
+
+The sequencer keeps two phases as chip index and fraction: the phase of
+block 0 of the current segment and that of the next slice. The segment's
+phase is ``Q + 1,024 D R`` at the start and advances by ``1,025 D R`` (as
+``1,024 D R`` and then ``D R``) from segment to segment. The slice phase
+advances by ``2,048 D R`` from block to block and returns to the
+segment's phase at every new bin. ``D R`` is the replica generator's point
+step, the low 32 bits of ``D × R``. Each step is a 32-bit fraction add, a
+chip add with the carry, and one subtraction of the code length ``L`` when
+the chip index reaches it, spread over three cycles while the signal frame
+streams. One subtraction is enough because every step stays below 2,048
+chips, which is why the code must be at least that long.
 
 Search time
 -----------
@@ -503,9 +539,11 @@ total                                             about 10.82 million
 
 At 480 MHz that is 22.5 ms against the 30 ms that the specification allows
 from the end of the capture. The remaining 3.6 million cycles cover stalls
-of the replica generator on the code memory. A segment search takes
-671,744 cycles (1.40 ms) per segment and code, so a window of ±1,000
-points (two segments) costs about 2.8 ms per code.
+of the replica generator on the code memory. A segment search with 41 bins
+streams 164 replica frames and 164 signal frames per segment, which is
+671,744 cycles (1.40 ms), plus a few cycles between frames and the drain
+at the end. A window of ±1,000 points (two segments) thus takes about
+2.8 ms.
 
 Loss and detection
 ------------------

@@ -1,11 +1,11 @@
 // FFT acquisition engine
 //
 // Captures a decimated 4 ms snapshot from the ingest word stream and
-// searches it code by code. Every frame, replica or signal, passes the
-// forward FFT; replica spectra go to the code-spectrum RAM, and signal
-// spectra are multiplied by them and go on through the inverse FFT to the
-// noncoherent sums and the peak tracker. Results go to registers and to the
-// event ring.
+// searches it code by code, or one long code segment by segment. Every
+// frame, replica or signal, passes the forward FFT; replica spectra go to
+// the code-spectrum RAM, and signal spectra are multiplied by them and go
+// on through the inverse FFT to the noncoherent sums and the peak tracker.
+// Results go to registers and to the event ring.
 module mgb_acq
   import mgb_pkg::*;
   import mgb_acq_pkg::*;
@@ -71,6 +71,7 @@ module mgb_acq
   logic [31:0] search_cycles;
   logic [CodeNumberWidth-1:0] code_index;
   mgb_acq_code_t code;
+  logic [CodeSignalWidth-1:0] first_signal;
   logic result_valid;
   logic [CodeNumberWidth-1:0] result_code;
   mgb_acq_result_t result;
@@ -108,6 +109,9 @@ module mgb_acq
       .cycles_i         (search_cycles),
       .code_index_i     (code_index),
       .code_o           (code),
+      .first_signal_o   (first_signal),
+      .first_mem_code_i (signals_i[first_signal].mem_code),
+      .first_length_i   (signals_i[first_signal].code_length),
       .result_valid_i   (result_valid),
       .result_code_i    (result_code),
       .result_i         (result)
@@ -175,9 +179,13 @@ module mgb_acq
   logic [CodeRateWidth-1:0] replica_rate;
   logic [DecimationWidth-1:0] replica_decimation;
   logic replica_ready;
+  logic [CodeFracWidth-1:0] replica_step;
   logic replica_prepare;
   signal_t replica_signal;
   mgb_acq_code_t replica_code;
+  logic replica_segmented;
+  logic [CodeIndexWidth-1:0] replica_index;
+  logic [CodeFracWidth-1:0] replica_frac;
   logic replica_prepared;
   logic replica_start;
   logic replica_idle;
@@ -211,9 +219,13 @@ module mgb_acq
       .replica_rate_o      (replica_rate),
       .replica_decimation_o(replica_decimation),
       .replica_ready_i     (replica_ready),
+      .replica_step_i      (replica_step),
       .replica_prepare_o   (replica_prepare),
       .replica_signal_o    (replica_signal),
       .replica_code_o      (replica_code),
+      .replica_segmented_o (replica_segmented),
+      .replica_index_o     (replica_index),
+      .replica_frac_o      (replica_frac),
       .replica_prepared_i  (replica_prepared),
       .replica_start_o     (replica_start),
       .replica_idle_i      (replica_idle),
@@ -250,6 +262,7 @@ module mgb_acq
       .cmd_ready_o    (mixer_cmd_ready),
       .cmd_frequency_i(mixer_frequency),
       .cmd_block_i    (mixer_block),
+      .abort_i        (search_abort),
       .ram_req_o      (mixer_ram_req),
       .ram_addr_o     (mixer_ram_addr),
       .ram_rdata_i    (snapshot_rdata),
@@ -271,9 +284,13 @@ module mgb_acq
       .rate_i        (replica_rate),
       .decimation_i  (replica_decimation),
       .ready_o       (replica_ready),
+      .step_o        (replica_step),
       .prepare_i     (replica_prepare),
       .signal_i      (replica_signal),
       .code_i        (replica_code),
+      .segmented_i   (replica_segmented),
+      .start_index_i (replica_index),
+      .start_frac_i  (replica_frac),
       .prepared_o    (replica_prepared),
       .start_i       (replica_start),
       .abort_i       (search_abort),

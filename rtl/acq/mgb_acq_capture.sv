@@ -43,7 +43,8 @@ module mgb_acq_capture
 );
 
   localparam int unsigned FifoDepth = 2;
-  localparam int unsigned HighWidth = WordIndexWidth - 30;
+  localparam int unsigned LowWidth = 30;
+  localparam int unsigned HighWidth = WordIndexWidth - LowWidth;
   localparam logic signed [BoxcarWidth-1:0] CodeMax = 7;
   localparam logic signed [BoxcarWidth-1:0] CodeMin = -8;
 
@@ -62,23 +63,32 @@ module mgb_acq_capture
   // Arriving word
   logic word_valid_q;
   word_t word_q;
-  logic [WordIndexWidth-1:0] expected_q;
+  logic [LowWidth-1:0] expected_low_q;
+  logic low_wrap_q;
+  logic [HighWidth-1:0] high_q;
+  logic [HighWidth-1:0] high_next_q;
   logic seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_valid_q <= 1'b0;
-      word_q       <= '0;
-      expected_q   <= '0;
-      seen_q       <= 1'b0;
+      word_valid_q   <= 1'b0;
+      word_q         <= '0;
+      expected_low_q <= '0;
+      low_wrap_q     <= 1'b0;
+      high_q         <= '0;
+      high_next_q    <= '0;
+      seen_q         <= 1'b0;
     end else begin
       word_valid_q <= word_valid_i;
       if (word_valid_i) begin
         word_q <= word_i;
       end
       if (word_valid_q) begin
-        expected_q <= word_q.index + 1'b1;
-        seen_q     <= 1'b1;
+        expected_low_q <= word_q.index[LowWidth-1:0] + 1'b1;
+        low_wrap_q     <= &word_q.index[LowWidth-1:0];
+        high_q         <= word_q.index[WordIndexWidth-1-:HighWidth];
+        high_next_q    <= word_q.index[WordIndexWidth-1-:HighWidth] + 1'b1;
+        seen_q         <= 1'b1;
       end
       if (fe_restart_i) begin
         seen_q <= 1'b0;
@@ -86,17 +96,21 @@ module mgb_acq_capture
     end
   end
 
-  // Index checks, split so that no compare is wider than 31 bits
-  logic  check_valid_q;
+  // Index checks, split so that no compare is wider than 31 bits. The
+  // expected index is kept as a low half and both candidates for the high
+  // half, so no carry runs through all 61 bits.
+  logic [HighWidth-1:0] expected_high;
+  logic check_valid_q;
   word_t check_word_q;
-  logic  check_follows_q;
-  logic  check_start_q;
-  logic  check_high_above_q;
-  logic  check_high_equal_q;
-  logic  check_low_above_q;
-  logic  check_past;
+  logic check_follows_q;
+  logic check_start_q;
+  logic check_high_above_q;
+  logic check_high_equal_q;
+  logic check_low_above_q;
+  logic check_past;
 
   assign start_word = {cfg_q.block, 6'd0};
+  assign expected_high = low_wrap_q ? high_next_q : high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,13 +125,14 @@ module mgb_acq_capture
       check_valid_q <= word_valid_q && !fe_restart_i;
       if (word_valid_q) begin
         check_word_q <= word_q;
-        check_follows_q <= !seen_q || (word_q.index == expected_q);
+        check_follows_q <= !seen_q || ((word_q.index[LowWidth-1:0] == expected_low_q) &&
+            (word_q.index[WordIndexWidth-1-:HighWidth] == expected_high));
         check_start_q <= (word_q.index == start_word);
         check_high_above_q <= word_q.index[WordIndexWidth-1-:HighWidth] >
             start_word[WordIndexWidth-1-:HighWidth];
         check_high_equal_q <= word_q.index[WordIndexWidth-1-:HighWidth] ==
             start_word[WordIndexWidth-1-:HighWidth];
-        check_low_above_q <= word_q.index[29:0] > start_word[29:0];
+        check_low_above_q <= word_q.index[LowWidth-1:0] > start_word[LowWidth-1:0];
       end
     end
   end

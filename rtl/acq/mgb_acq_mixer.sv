@@ -17,6 +17,7 @@ module mgb_acq_mixer
     output logic                       cmd_ready_o,
     input  logic [MixerPhaseWidth-1:0] cmd_frequency_i,
     input  logic [  AcqBlockWidth-1:0] cmd_block_i,
+    input  logic                       abort_i,
 
     output logic                         ram_req_o,
     output logic [SnapshotAddrWidth-1:0] ram_addr_o,
@@ -200,8 +201,9 @@ module mgb_acq_mixer
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({cmd_valid_i, out_valid_o}));
+  // A command waits until it is taken, and only a search abort withdraws it.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_valid_i && !cmd_ready_o && !abort_i |=> cmd_valid_i && $stable(
       cmd_frequency_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)

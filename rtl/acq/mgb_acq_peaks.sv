@@ -32,17 +32,26 @@ module mgb_acq_peaks
   localparam logic [AcqPointWidth-1:0] LagNear = AcqPointWidth'(1);
   localparam logic [AcqPointWidth-1:0] LagNearBelow = '1;
 
-  // Neighbour test, with lags 2,047 and 0 adjacent
-  function automatic logic neighbour(
-      input logic [AcqPointWidth-1:0] entry_lag, input logic [BinWidth-1:0] entry_bin,
-      input logic [AcqPointWidth-1:0] cell_lag, input logic [BinWidth-1:0] cell_bin);
+  // Neighbour test. Lags 2,047 and 0 are adjacent in a standard search. In
+  // a segment search the hypotheses stay below 64,575, so the 16-bit
+  // difference never wraps.
+  function automatic logic neighbour(input logic segmented, input logic [LagWidth-1:0] entry_lag,
+                                     input logic [BinWidth-1:0] entry_bin,
+                                     input logic [LagWidth-1:0] cell_lag,
+                                     input logic [BinWidth-1:0] cell_bin);
     logic [AcqPointWidth-1:0] lag_step;
+    logic [LagWidth-1:0] hypothesis_step;
     logic [BinWidth-1:0] bin_step;
     logic lag_near;
+    logic hypothesis_near;
     logic bin_near;
-    lag_step = entry_lag - cell_lag;
+    lag_step = entry_lag[AcqPointWidth-1:0] - cell_lag[AcqPointWidth-1:0];
+    hypothesis_step = entry_lag - cell_lag;
     bin_step = entry_bin - cell_bin;
     lag_near = (lag_step == '0) || (lag_step == LagNear) || (lag_step == LagNearBelow);
+    hypothesis_near = (hypothesis_step == '0) || (hypothesis_step == LagWidth'(1)) ||
+        (hypothesis_step == '1);
+    lag_near = segmented ? hypothesis_near : lag_near;
     bin_near = (bin_step == '0) || (bin_step == BinWidth'(1)) || (bin_step == '1);
     return lag_near && bin_near;
   endfunction
@@ -61,8 +70,8 @@ module mgb_acq_peaks
     for (int e = 0; e < NumPeaks; e++) begin
       base_entries[e] = entries_q[e];
       base_used[e] = used_q[e] && !cell_i.code_first;
-      near[e] = base_used[e] && neighbour(AcqPointWidth'(entries_q[e].lag), entries_q[e].bin,
-                                          AcqPointWidth'(cell_i.lag), cell_i.bin);
+      near[e] = base_used[e] &&
+          neighbour(cell_i.segmented, entries_q[e].lag, entries_q[e].bin, cell_i.lag, cell_i.bin);
       at_least[e] = entries_q[e].value >= cell_i.value;
     end
   end

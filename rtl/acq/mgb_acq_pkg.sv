@@ -22,6 +22,7 @@ package mgb_acq_pkg;
   localparam int unsigned MaxCodes = 32;
   localparam int unsigned CodeNumberWidth = 5;
   localparam int unsigned CodeCountWidth = 6;
+  localparam int unsigned CodeSignalWidth = 3;
   localparam int unsigned MaxBins = 64;
   localparam int unsigned BinWidth = 6;
   localparam int unsigned BinCountWidth = 7;
@@ -29,6 +30,11 @@ package mgb_acq_pkg;
   localparam int unsigned MixerTableWidth = 6;
   localparam int unsigned MixerValueWidth = 8;
   localparam int unsigned MixedWidth = 13;
+
+  // Segment search
+  localparam int unsigned SegmentWidth = 6;
+  localparam int unsigned SegmentPoints = 1024;
+  localparam int unsigned MinSegmentCodeLength = 2048;
 
   // Replica
   localparam int unsigned ReplicaShift = 10;
@@ -49,7 +55,7 @@ package mgb_acq_pkg;
   localparam int unsigned LagWidth = 16;
   localparam int unsigned NumPeaks = 4;
   localparam int unsigned PeakCountWidth = 3;
-  localparam int unsigned CellCountWidth = 18;
+  localparam int unsigned CellCountWidth = 23;
   localparam int unsigned TotalWidth = 64;
   localparam int unsigned QuotientWidth = 32;
   localparam int unsigned RemainderWidth = CellCountWidth + 1;
@@ -78,6 +84,8 @@ package mgb_acq_pkg;
   localparam logic [7:0] AcqRegBinStep = 8'h09;
   localparam logic [7:0] AcqRegSearchCfg = 8'h0A;
   localparam logic [7:0] AcqRegCodeRate = 8'h0B;
+  localparam logic [7:0] AcqRegWindowIndex = 8'h0C;
+  localparam logic [7:0] AcqRegWindowFrac = 8'h0D;
   localparam logic [7:0] AcqRegSearchCtrl = 8'h0E;
   localparam logic [7:0] AcqRegSearchCycles = 8'h0F;
   localparam logic [7:0] AcqRegCodeSelect = 8'h10;
@@ -97,6 +105,7 @@ package mgb_acq_pkg;
   localparam int unsigned SearchStartBit = 0;
   localparam int unsigned SearchAbortBit = 1;
   localparam int unsigned SearchSegmentBit = 16;
+  localparam int unsigned SearchSegmentsLsb = 24;
 
   // Capture settings
   typedef struct packed {
@@ -107,25 +116,31 @@ package mgb_acq_pkg;
 
   // Search settings
   typedef struct packed {
-    logic [MixerPhaseWidth-1:0] first_bin;
-    logic [MixerPhaseWidth-1:0] bin_step;
-    logic [BinCountWidth-1:0]   bin_count;
-    logic [CodeCountWidth-1:0]  codes;
-    logic [31:0]                rate;
-    logic [DecimationWidth-1:0] decimation;
+    logic [MixerPhaseWidth-1:0]         first_bin;
+    logic [MixerPhaseWidth-1:0]         bin_step;
+    logic [BinCountWidth-1:0]           bin_count;
+    logic [CodeCountWidth-1:0]          codes;
+    logic [31:0]                        rate;
+    logic [DecimationWidth-1:0]         decimation;
+    logic                               segmented;
+    logic [SegmentWidth-1:0]            segments;
+    logic [mgb_pkg::CodeIndexWidth-1:0] window_index;
+    logic [31:0]                        window_frac;
   } mgb_acq_search_cfg_t;
 
   // One entry of the code table
   typedef struct packed {
-    logic [2:0]  signal;
+    logic [CodeSignalWidth-1:0] signal;
     logic [31:0] lfsr1_init;
     logic [31:0] lfsr2_init;
-    logic [8:0]  mem_base;
+    logic [8:0] mem_base;
   } mgb_acq_code_t;
 
   // Frame tag, travels with a frame through both FFTs
   typedef struct packed {
     logic                       replica;
+    logic                       segmented;
+    logic [SegmentWidth-1:0]    segment;
     logic [CodeNumberWidth-1:0] code;
     logic [BinWidth-1:0]        bin;
     logic [AcqBlockWidth-1:0]   block;
@@ -133,8 +148,10 @@ package mgb_acq_pkg;
     logic                       code_last;
   } mgb_acq_tag_t;
 
-  // One cell on its way to the peak tracker
+  // One cell on its way to the peak tracker, with the hypothesis in place of
+  // the lag in a segment search
   typedef struct packed {
+    logic                       segmented;
     logic [CellWidth-1:0]       value;
     logic [LagWidth-1:0]        lag;
     logic [BinWidth-1:0]        bin;

@@ -210,8 +210,9 @@ module mgb_acq_product
   // Overflow of a code: its replica frame, its forward signal frames and its
   // products. The flag is handed on with the code's last signal frame and
   // waits there for the peak tracker, which needs it about one frame later.
-  // The replica flag is only replaced at the end of the next replica frame,
-  // which comes well after that handoff.
+  // The replica flag restarts with the first replica frame of a code, which
+  // comes well after the handoff of the code before, and collects the
+  // flags of every slice in a segment search.
   logic replica_overflow_q;
   logic signal_overflow_q;
   logic handoff_valid_q;
@@ -230,7 +231,7 @@ module mgb_acq_product
       handoff_q          <= 1'b0;
     end else begin
       if (s1_tag_q.replica && s1_last_q) begin
-        replica_overflow_q <= s1_overflow_q;
+        replica_overflow_q <= s1_overflow_q || (replica_overflow_q && !s1_tag_q.code_first);
       end
       if (handoff) begin
         signal_overflow_q <= 1'b0;

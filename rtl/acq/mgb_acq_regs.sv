@@ -48,6 +48,10 @@ module mgb_acq_regs
     input  logic  [CodeNumberWidth-1:0] code_index_i,
     output code_t                       code_o,
 
+    output logic [CodeSignalWidth-1:0] first_signal_o,
+    input  logic                       first_mem_code_i,
+    input  logic [ CodeIndexWidth-1:0] first_length_i,
+
     input logic                          result_valid_i,
     input logic    [CodeNumberWidth-1:0] result_code_i,
     input result_t                       result_i
@@ -65,6 +69,10 @@ module mgb_acq_regs
   logic [BinCountWidth-1:0] bins_q;
   logic [CodeCountWidth-1:0] codes_q;
   logic segment_q;
+  logic [SegmentWidth-1:0] segments_q;
+  logic [CodeIndexWidth-1:0] window_index_q;
+  logic [CodeFracWidth-1:0] window_frac_q;
+  logic window_ok_q;
   logic [CodeRateWidth-1:0] rate_q;
   logic [CodeNumberWidth-1:0] code_select_q;
   logic [CodeNumberWidth-1:0] result_select_q;
@@ -160,7 +168,8 @@ module mgb_acq_regs
       (decimation_q == '0);
   assign start_refused = search_busy_i || capture_armed_i || capture_running_i ||
       !snapshot_valid_i || (bins_q == '0) || (bins_q > BinCountWidth'(MaxBins)) ||
-      (codes_q == '0) || (codes_q > CodeCountWidth'(MaxCodes)) || segment_q || (rate_q == '0);
+      (codes_q == '0) || (codes_q > CodeCountWidth'(MaxCodes)) || (rate_q == '0) ||
+      (segment_q && ((codes_q != CodeCountWidth'(1)) || (segments_q == '0) || !window_ok_q));
   assign new_bins = req_q.wdata[BinCountWidth-1:0];
   assign new_codes = req_q.wdata[8+:CodeCountWidth];
 
@@ -248,11 +257,19 @@ module mgb_acq_regs
         write_ok = 1'b1;
       end
       AcqRegSearchCfg: begin
-        rdata = {15'd0, segment_q, 2'd0, codes_q, 1'd0, bins_q};
+        rdata = {2'd0, segments_q, 7'd0, segment_q, 2'd0, codes_q, 1'd0, bins_q};
         write_ok = 1'b1;
       end
       AcqRegCodeRate: begin
         rdata = rate_q;
+        write_ok = 1'b1;
+      end
+      AcqRegWindowIndex: begin
+        rdata = 32'(window_index_q);
+        write_ok = 1'b1;
+      end
+      AcqRegWindowFrac: begin
+        rdata = window_frac_q;
         write_ok = 1'b1;
       end
       AcqRegSearchCtrl: begin
@@ -355,6 +372,9 @@ module mgb_acq_regs
       bins_q          <= '0;
       codes_q         <= '0;
       segment_q       <= 1'b0;
+      segments_q      <= '0;
+      window_index_q  <= '0;
+      window_frac_q   <= '0;
       rate_q          <= '0;
       code_select_q   <= '0;
       result_select_q <= '0;
@@ -374,7 +394,10 @@ module mgb_acq_regs
           bins_q    <= new_bins;
           codes_q   <= new_codes;
           segment_q <= req_q.wdata[SearchSegmentBit];
+          segments_q <= req_q.wdata[SearchSegmentsLsb+:SegmentWidth];
         end
+        AcqRegWindowIndex:    window_index_q <= req_q.wdata[CodeIndexWidth-1:0];
+        AcqRegWindowFrac:     window_frac_q <= req_q.wdata;
         AcqRegCodeRate:       rate_q <= req_q.wdata;
         AcqRegCodeSelect:     code_select_q <= req_q.wdata[CodeNumberWidth-1:0];
         AcqRegResultSelect:   result_select_q <= req_q.wdata[CodeNumberWidth-1:0];
@@ -403,6 +426,20 @@ module mgb_acq_regs
   end
 
   assign code_o = codes_table_q[code_index_i];
+  assign first_signal_o = codes_table_q[0].signal;
+
+  // A segment search needs a memory code of at least 2,048 chips and a
+  // window that starts inside it. The check is registered, and a START
+  // reaches it at least two cycles after the last settings write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_ok_q <= 1'b0;
+    end else begin
+      window_ok_q <= first_mem_code_i &&
+          (first_length_i >= CodeIndexWidth'(MinSegmentCodeLength)) &&
+          (window_index_q < first_length_i);
+    end
+  end
 
   // Search outcome
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -434,13 +471,17 @@ module mgb_acq_regs
   assign capture_cfg_o.shift = shift_q;
 
   always_comb begin
-    search_cfg_o            = '0;
-    search_cfg_o.first_bin  = first_bin_q;
-    search_cfg_o.bin_step   = bin_step_q;
-    search_cfg_o.bin_count  = bins_q;
-    search_cfg_o.codes      = codes_q;
-    search_cfg_o.rate       = rate_q;
-    search_cfg_o.decimation = decimation_q;
+    search_cfg_o              = '0;
+    search_cfg_o.first_bin    = first_bin_q;
+    search_cfg_o.bin_step     = bin_step_q;
+    search_cfg_o.bin_count    = bins_q;
+    search_cfg_o.codes        = codes_q;
+    search_cfg_o.rate         = rate_q;
+    search_cfg_o.decimation   = decimation_q;
+    search_cfg_o.segmented    = segment_q;
+    search_cfg_o.segments     = segments_q;
+    search_cfg_o.window_index = window_index_q;
+    search_cfg_o.window_frac  = window_frac_q;
   end
 
 `ifndef SYNTHESIS

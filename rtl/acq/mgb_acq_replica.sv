@@ -6,7 +6,9 @@
 // memory words read before the frame starts. The generator holds the chip
 // at the current phase and the one after it, so a point is
 // w c0 + (D - w) c1 with w found by comparing the fraction against the
-// multiples R to (D - 1) R, which are formed once per search.
+// multiples R to (D - 1) R, which are formed once per search. A segment
+// slice starts at any phase of a memory code and ends after 1,024 points,
+// and the rest of its frame is zeros.
 module mgb_acq_replica
   import mgb_pkg::*;
   import mgb_acq_pkg::*;
@@ -25,11 +27,15 @@ module mgb_acq_replica
     input  logic [  CodeRateWidth-1:0] rate_i,
     input  logic [DecimationWidth-1:0] decimation_i,
     output logic                       ready_o,
+    output logic [  CodeFracWidth-1:0] step_o,
 
-    input  logic    prepare_i,
-    input  signal_t signal_i,
-    input  code_t   code_i,
-    output logic    prepared_o,
+    input  logic                         prepare_i,
+    input  signal_t                      signal_i,
+    input  code_t                        code_i,
+    input  logic                         segmented_i,
+    input  logic    [CodeIndexWidth-1:0] start_index_i,
+    input  logic    [ CodeFracWidth-1:0] start_frac_i,
+    output logic                         prepared_o,
 
     input logic start_i,
     input logic abort_i,
@@ -116,6 +122,11 @@ module mgb_acq_replica
   logic [LfsrWidth-1:0] init2_q;
   logic [CodeMemAddrWidth-1:0] mem_base_q;
   logic [ChipWidth-WordBitWidth-1:0] last_word_q;
+  logic segmented_q;
+  logic [WordBitWidth-1:0] start_bit_q;
+  logic [ChipWidth-1:0] start_remaining_q;
+  logic [FracWidth-1:0] start_frac_q;
+  logic [FracWidth:0] start_sum_q;
 
   function automatic logic [LfsrWidth-1:0] length_mask(input logic [LfsrLengthWidth-1:0] length);
     logic [LfsrWidth-1:0] mask;
@@ -132,31 +143,41 @@ module mgb_acq_replica
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_code_q    <= 1'b0;
-      length_less_q <= '0;
-      length1_q     <= '0;
-      length2_q     <= '0;
-      taps1_q       <= '0;
-      taps2_q       <= '0;
-      reload1_q     <= '0;
-      reload2_q     <= '0;
-      init1_q       <= '0;
-      init2_q       <= '0;
-      mem_base_q    <= '0;
-      last_word_q   <= '0;
+      mem_code_q        <= 1'b0;
+      length_less_q     <= '0;
+      length1_q         <= '0;
+      length2_q         <= '0;
+      taps1_q           <= '0;
+      taps2_q           <= '0;
+      reload1_q         <= '0;
+      reload2_q         <= '0;
+      init1_q           <= '0;
+      init2_q           <= '0;
+      mem_base_q        <= '0;
+      last_word_q       <= '0;
+      segmented_q       <= 1'b0;
+      start_bit_q       <= '0;
+      start_remaining_q <= '0;
+      start_frac_q      <= '0;
+      start_sum_q       <= '0;
     end else if (prepare_i) begin
-      mem_code_q    <= signal_i.mem_code;
-      length_less_q <= signal_i.code_length - 1'b1;
-      length1_q     <= signal_i.lfsr1_length;
-      length2_q     <= signal_i.lfsr2_length;
-      taps1_q       <= signal_i.lfsr1_taps & length_mask(signal_i.lfsr1_length);
-      taps2_q       <= signal_i.lfsr2_taps & length_mask(signal_i.lfsr2_length);
-      reload1_q     <= signal_i.lfsr1_reload;
-      reload2_q     <= signal_i.lfsr2_reload;
-      init1_q       <= code_i.lfsr1_init;
-      init2_q       <= code_i.lfsr2_init;
-      mem_base_q    <= code_i.mem_base;
-      last_word_q   <= last_word(signal_i.code_length);
+      mem_code_q        <= signal_i.mem_code;
+      length_less_q     <= signal_i.code_length - 1'b1;
+      length1_q         <= signal_i.lfsr1_length;
+      length2_q         <= signal_i.lfsr2_length;
+      taps1_q           <= signal_i.lfsr1_taps & length_mask(signal_i.lfsr1_length);
+      taps2_q           <= signal_i.lfsr2_taps & length_mask(signal_i.lfsr2_length);
+      reload1_q         <= signal_i.lfsr1_reload;
+      reload2_q         <= signal_i.lfsr2_reload;
+      init1_q           <= code_i.lfsr1_init;
+      init2_q           <= code_i.lfsr2_init;
+      mem_base_q        <= code_i.mem_base;
+      last_word_q       <= last_word(signal_i.code_length);
+      segmented_q       <= segmented_i;
+      start_bit_q       <= start_index_i[WordBitWidth-1:0];
+      start_remaining_q <= signal_i.code_length - 1'b1 - start_index_i;
+      start_frac_q      <= start_frac_i;
+      start_sum_q       <= {1'b0, start_frac_i} + {1'b0, point_step_q};
     end
   end
 
@@ -183,7 +204,7 @@ module mgb_acq_replica
         fetching_q       <= signal_i.mem_code;
         request_count_q  <= '0;
         response_count_q <= '0;
-        word_offset_q    <= '0;
+        word_offset_q    <= start_index_i[ChipWidth-1:WordBitWidth];
       end else begin
         if (cm_req_valid_o && cm_req_ready_i) begin
           request_count_q <= request_count_q + 1'b1;
@@ -246,16 +267,17 @@ module mgb_acq_replica
   assign shifted1 = {state1_q[LfsrWidth-2:0], ^(state1_q & taps1_q)};
   assign shifted2 = {state2_q[LfsrWidth-2:0], ^(state2_q & taps2_q)};
 
-  // Phase of the current point
+  // Phase of the current point. The sum for the next point is registered
+  // one point ahead, so the chip advance comes straight from a flop instead
+  // of the end of a 32-bit carry chain.
   logic streaming_q;
   logic [AcqPointWidth-1:0] point_q;
   logic [FracWidth-1:0] frac_q;
-  logic [FracWidth:0] frac_sum;
+  logic [FracWidth:0] frac_sum_q;
   logic advance;
   logic load_chips;
 
-  assign frac_sum = {1'b0, frac_q} + {1'b0, point_step_q};
-  assign advance = (streaming_q && frac_sum[FracWidth]) || prime_q;
+  assign advance = (streaming_q && frac_sum_q[FracWidth]) || prime_q;
   assign load_chips = start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,9 +295,9 @@ module mgb_acq_replica
       state2_q    <= init2_q;
       left1_q     <= reload1_q;
       left2_q     <= reload2_q;
-      remaining_q <= length_less_q;
+      remaining_q <= start_remaining_q;
       entry_q     <= '0;
-      bit_q       <= '0;
+      bit_q       <= start_bit_q;
     end else if (advance) begin
       chip_q <= next_chip;
       if (period_end) begin
@@ -311,6 +333,7 @@ module mgb_acq_replica
       streaming_q <= 1'b0;
       point_q     <= '0;
       frac_q      <= '0;
+      frac_sum_q  <= '0;
     end else begin
       prime_q <= start_i;
       if (prepare_i) begin
@@ -321,14 +344,16 @@ module mgb_acq_replica
       end
       if (start_i) begin
         prepared_q <= 1'b0;
-        frac_q     <= '0;
+        frac_q     <= start_frac_q;
+        frac_sum_q <= start_sum_q;
         point_q    <= '0;
       end
       if (prime_q) begin
         streaming_q <= 1'b1;
       end else if (streaming_q) begin
-        frac_q  <= frac_sum[FracWidth-1:0];
-        point_q <= point_q + 1'b1;
+        frac_q     <= frac_sum_q[FracWidth-1:0];
+        frac_sum_q <= {1'b0, frac_sum_q[FracWidth-1:0]} + {1'b0, point_step_q};
+        point_q    <= point_q + 1'b1;
         if (point_q == AcqPointWidth'(AcqPoints - 1)) begin
           streaming_q <= 1'b0;
         end
@@ -342,6 +367,7 @@ module mgb_acq_replica
   // Stage 1: which of the D samples still sit on the current chip
   logic s1_valid_q;
   logic s1_first_q;
+  logic s1_zero_q;
   logic s1_chip0_q;
   logic s1_chip1_q;
   logic [ThermometerWidth-1:0] s1_below_q;
@@ -350,12 +376,14 @@ module mgb_acq_replica
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_first_q <= 1'b0;
+      s1_zero_q  <= 1'b0;
       s1_chip0_q <= 1'b0;
       s1_chip1_q <= 1'b0;
       s1_below_q <= '0;
     end else begin
       s1_valid_q <= streaming_q;
       s1_first_q <= streaming_q && (point_q == '0);
+      s1_zero_q  <= segmented_q && (point_q >= AcqPointWidth'(SegmentPoints));
       s1_chip0_q <= chip_q;
       s1_chip1_q <= next_chip;
       for (int s = 1; s <= ThermometerWidth; s++) begin
@@ -369,6 +397,7 @@ module mgb_acq_replica
   // Stage 2: samples on the first chip
   logic s2_valid_q;
   logic s2_first_q;
+  logic s2_zero_q;
   logic s2_chip0_q;
   logic s2_chip1_q;
   logic [DecimationWidth-1:0] s2_weight_q;
@@ -377,12 +406,14 @@ module mgb_acq_replica
     if (!rst_ni) begin
       s2_valid_q  <= 1'b0;
       s2_first_q  <= 1'b0;
+      s2_zero_q   <= 1'b0;
       s2_chip0_q  <= 1'b0;
       s2_chip1_q  <= 1'b0;
       s2_weight_q <= '0;
     end else begin
       s2_valid_q  <= s1_valid_q;
       s2_first_q  <= s1_first_q;
+      s2_zero_q   <= s1_zero_q;
       s2_chip0_q  <= s1_chip0_q;
       s2_chip1_q  <= s1_chip1_q;
       s2_weight_q <= DecimationWidth'($countones(s1_below_q)) + 1'b1;
@@ -409,7 +440,7 @@ module mgb_acq_replica
       out_valid_o   <= s2_valid_q;
       out_o.first   <= s2_first_q;
       out_o.shift   <= ReplicaMask;
-      out_o.point.i <= fft_data_t'(point_value) <<< ReplicaShift;
+      out_o.point.i <= s2_zero_q ? '0 : fft_data_t'(point_value) <<< ReplicaShift;
       out_o.point.q <= '0;
     end
   end
@@ -418,6 +449,7 @@ module mgb_acq_replica
   assign unused_inputs = ^{signal_i.boc_k, signal_i.boc_cos, code_i.signal};
 
   assign ready_o = ready_q;
+  assign step_o = point_step_q;
   assign prepared_o = prepared_q;
   assign idle_o = !streaming_q && !prime_q && !s1_valid_q && !s2_valid_q && !out_valid_o &&
       !fetching_q && !setup_busy_q;
@@ -438,6 +470,13 @@ module mgb_acq_replica
       abort_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> point_step_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prepare_i && segmented_i |-> (start_index_i < signal_i.code_length) && signal_i.mem_code);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prepare_i && !segmented_i |-> (start_index_i == '0) && (start_frac_i == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prepare_i |-> ready_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      streaming_q |-> frac_sum_q == {1'b0, frac_q} + {1'b0, point_step_q});
 `endif
 
 endmodule

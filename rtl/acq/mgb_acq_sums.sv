@@ -6,7 +6,9 @@
 // writes bank 0, and block 3 reads bank 0 and sends the cell to the peak
 // tracker. A write lands two cycles after the read of the same cell, so the
 // last two lags of a block go to a pair of flops instead of the bank, which
-// would otherwise see that write in the cycle the next block reads it.
+// would otherwise see that write in the cycle the next block reads it. In a
+// segment search only lags 0 to 1,024 reach the tracker, each as hypothesis
+// 1,025 s + 1,024 - t of its segment s.
 module mgb_acq_sums
   import mgb_acq_pkg::*;
   import mgb_acq_fft_pkg::*;
@@ -35,6 +37,7 @@ module mgb_acq_sums
   localparam int unsigned SquareWidth = 2 * FftDataWidth;
   localparam logic [AcqPointWidth-1:0] FirstTailLag = AcqPointWidth'(AcqPoints - TailLags);
   localparam logic [AcqBlockWidth-1:0] LastBlock = '1;
+  localparam logic [AcqPointWidth-1:0] LastSegmentLag = AcqPointWidth'(SegmentPoints);
 
   typedef logic [CellWidth-1:0] cell_value_t;
 
@@ -199,20 +202,32 @@ module mgb_acq_sums
   end
 
   // Cells of the last block
+  logic s3_counted;
+  logic [LagWidth-1:0] segment_base;
+  logic [LagWidth-1:0] hypothesis;
+
+  assign s3_counted = !s3_tag_q.segmented || (s3_lag_q <= LastSegmentLag);
+  assign segment_base = ((LagWidth'(s3_tag_q.segment) + 1'b1) << $clog2(
+      SegmentPoints
+  )) | LagWidth'(s3_tag_q.segment);
+  assign hypothesis = segment_base - LagWidth'(s3_lag_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cell_valid_o <= 1'b0;
       cell_o       <= '0;
       frame_done_o <= 1'b0;
     end else begin
-      cell_valid_o      <= s3_valid_q && (s3_tag_q.block == LastBlock);
-      cell_o.value      <= s3_sum_q;
-      cell_o.lag        <= LagWidth'(s3_lag_q);
-      cell_o.bin        <= s3_tag_q.bin;
-      cell_o.code       <= s3_tag_q.code;
+      cell_valid_o <= s3_valid_q && (s3_tag_q.block == LastBlock) && s3_counted;
+      cell_o.segmented <= s3_tag_q.segmented;
+      cell_o.value <= s3_sum_q;
+      cell_o.lag <= s3_tag_q.segmented ? hypothesis : LagWidth'(s3_lag_q);
+      cell_o.bin <= s3_tag_q.bin;
+      cell_o.code <= s3_tag_q.code;
       cell_o.code_first <= s3_tag_q.code_first && (s3_lag_q == '0);
-      cell_o.code_last  <= s3_tag_q.code_last && (s3_lag_q == '1);
-      frame_done_o      <= s3_last_q;
+      cell_o.code_last  <= s3_tag_q.code_last &&
+          (s3_tag_q.segmented ? (s3_lag_q == LastSegmentLag) : (s3_lag_q == '1));
+      frame_done_o <= s3_last_q;
     end
   end
 
