@@ -1,14 +1,17 @@
-# Register header check: mgb_regs.h against mgb_pkg and mgb_host
+# Register header check: mgb_regs.h against the packages, the interface tables and mgb_host
 
 ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD_DIR ?= $(ROOT)/build/tb_regs
 VERILATOR ?= verilator
+VERILATOR_JOBS ?= 2
 HEADER_DIR ?= $(ROOT)/sw/include
 HEADER    := $(HEADER_DIR)/mgb_regs.h
 TABLE     := $(BUILD_DIR)/mgb_regs_table.inc
 
 SOURCES := \
   $(ROOT)/rtl/mgb_pkg.sv \
+  $(ROOT)/rtl/acq/mgb_acq_pkg.sv \
+  $(ROOT)/rtl/loop/mgb_loop_pkg.sv \
   $(ROOT)/rtl/host/mgb_host_pkg.sv \
   $(ROOT)/rtl/host/mgb_host_counter.sv \
   $(ROOT)/rtl/host/mgb_host_status.sv \
@@ -37,8 +40,9 @@ $(TABLE): $(HEADER)
 	mkdir -p $(BUILD_DIR)
 	sed -n 's/^#define \(MGB_[A-Z0-9_]*\)[ \t].*/MGB_ENTRY(\1)/p' $< > $@
 
-$(BUILD_DIR)/tb_regs: $(SOURCES) $(HEADER) $(TABLE)
-	$(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal --top-module tb_regs \
+$(BUILD_DIR)/tb_regs: $(SOURCES) $(wildcard $(ROOT)/dv/tb_regs/*.svh) $(HEADER) $(TABLE)
+	$(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal --top-module tb_regs \
+	  -I$(ROOT)/dv/tb_regs \
 	  -CFLAGS "-O1 -I$(HEADER_DIR) -I$(BUILD_DIR)" \
 	  --Mdir $(BUILD_DIR)/obj -o $(BUILD_DIR)/tb_regs $(SOURCES)
 

@@ -21,6 +21,8 @@ static const entry_t entries[] = {
     {"MGB_REG_CHAN_STATUS(63)", MGB_REG_CHAN_STATUS(63)},
     {"MGB_REG_PROFILE(7,7)", MGB_REG_PROFILE(7, 7)},
     {"MGB_REG_CODE_MEM(4095)", MGB_REG_CODE_MEM(4095)},
+    {"MGB_REG_ACQ_RESULT_PEAK_VALUE(3)", MGB_REG_ACQ_RESULT_PEAK_VALUE(3)},
+    {"MGB_REG_ACQ_RESULT_PEAK_CELL(3)", MGB_REG_ACQ_RESULT_PEAK_CELL(3)},
     {"MGB_CFG_TAP_OFFSET_SHIFT_OF(4)", MGB_CFG_TAP_OFFSET_SHIFT_OF(4)},
     {"MGB_FIELD(0x0123456789ABCDEF,MGB_HDR_FLAGS)", MGB_FIELD(0x0123456789ABCDEFull, MGB_HDR_FLAGS)},
     {"sizeof(mgb_record_t)", (long long)sizeof(mgb_record_t)},
@@ -48,6 +50,10 @@ int mgb_regs_stage_cfg(int k) { return (int)MGB_REG_STAGE_CFG(k); }
 int mgb_regs_code_mem(int w) { return (int)MGB_REG_CODE_MEM(w); }
 
 int mgb_regs_profile(int p, int k) { return (int)MGB_REG_PROFILE(p, k); }
+
+int mgb_regs_acq_peak_value(int p) { return (int)MGB_REG_ACQ_RESULT_PEAK_VALUE(p); }
+
+int mgb_regs_acq_peak_cell(int p) { return (int)MGB_REG_ACQ_RESULT_PEAK_CELL(p); }
 
 #ifdef __cplusplus
 }

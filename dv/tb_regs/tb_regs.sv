@@ -1,12 +1,16 @@
-// Register header check against mgb_pkg and mgb_host
+// Register header check against the packages, the interface document and mgb_host
 //
-// Every object-like macro of mgb_regs.h must equal the value that the package
-// or the RTL gives for it, and a header macro without one is a failure. The
-// second half drives mgb_host through the header's offsets and fields.
+// Every object-like macro of mgb_regs.h must equal the value that mgb_pkg,
+// mgb_acq_pkg, mgb_loop_pkg or the RTL gives for it, or where no package
+// constant exists the value typed from the interface document's tables. A
+// header macro without either is a failure, and so is a document value that
+// disagrees with a package constant. The second half drives mgb_host through
+// the header's offsets and fields.
 module tb_regs;
   timeunit 1ns; timeprecision 1ps;
 
   import mgb_pkg::*;
+  import mgb_acq_pkg::*;
   import mgb_axil_bfm_pkg::*;
 
   import "DPI-C" function int mgb_regs_count();
@@ -27,6 +31,8 @@ module tb_regs;
     input int p,
     input int k
   );
+  import "DPI-C" function int mgb_regs_acq_peak_value(input int p);
+  import "DPI-C" function int mgb_regs_acq_peak_cell(input int p);
 
   localparam mgb_cfg_t Cfg = MgbDefaultCfg;
   localparam int NumChannels = Cfg.NumChannels;
@@ -58,6 +64,8 @@ module tb_regs;
   function automatic longint bits(int width);
     return width >= 64 ? -1 : (64'd1 << width) - 1;
   endfunction
+
+  `include "tb_regs_document.svh"
 
   // Lowest set bit and number of set bits
   function automatic void span(input logic [511:0] value, output int shift, output int width);
@@ -421,6 +429,236 @@ module tb_regs;
     expected["MGB_REG_CODE_MEM(4095)"] = RegCodeMemBase + 4095 * 4;
   endfunction
 
+  // Profile fields of the header and the members the loop engine decodes them into
+  localparam int NumProfileFields = 17;
+  localparam string ProfileFields[NumProfileFields] = '{
+      "K1",
+      "K2",
+      "K3",
+      "KF",
+      "C1",
+      "C2",
+      "A_M",
+      "A_S",
+      "TAP_SHIFT",
+      "BIT_PERIOD",
+      "SYNC_THRESHOLD",
+      "CN0_WINDOW",
+      "LOCK_SHIFT",
+      "LOCK_FRACTION",
+      "T_OFFSET",
+      "CN0_THRESHOLD",
+      "CN0_HYSTERESIS"
+  };
+
+  function automatic longint profile_member(mgb_loop_pkg::loop_profile_fields_t fields,
+                                            string name);
+    case (name)
+      "K1": return longint'(fields.pll_proportional);
+      "K2": return longint'(fields.pll_integral);
+      "K3": return longint'(fields.pll_acceleration);
+      "KF": return longint'(fields.fll);
+      "C1": return longint'(fields.dll_proportional);
+      "C2": return longint'(fields.dll_integral);
+      "A_M": return longint'(fields.ratio);
+      "A_S": return longint'(fields.ratio_shift);
+      "TAP_SHIFT": return longint'(fields.tap_shift);
+      "BIT_PERIOD": return longint'(fields.bit_period);
+      "SYNC_THRESHOLD": return longint'(fields.sync_threshold);
+      "CN0_WINDOW": return longint'(fields.cn0_window);
+      "LOCK_SHIFT": return longint'(fields.lock_shift);
+      "LOCK_FRACTION": return longint'(fields.lock_fraction);
+      "T_OFFSET": return longint'(fields.time_offset);
+      "CN0_THRESHOLD": return longint'(fields.cn0_threshold);
+      "CN0_HYSTERESIS": return longint'(fields.cn0_hysteresis);
+      default: return -1;
+    endcase
+  endfunction
+
+  // Word, shift and mask of one profile field, found by setting one bit at a time
+  function automatic void expect_profile(string name);
+    mgb_loop_profile_t profile;
+    logic [ProfileWords-1:0][31:0] hit;
+    int words;
+    hit = '0;
+    for (int k = 0; k < ProfileWords; k++) begin
+      for (int b = 0; b < 32; b++) begin
+        profile = '0;
+        profile.word[k][b] = 1'b1;
+        hit[k][b] = profile_member(mgb_loop_pkg::decode_profile(profile), name) != 0;
+      end
+    end
+    words = 0;
+    for (int k = 0; k < ProfileWords; k++) begin
+      if (hit[k] != 0) begin
+        int shift;
+        int width;
+        words++;
+        span(512'(hit[k]), shift, width);
+        expected[{"MGB_PROFILE_", name, "_WORD"}]  = k;
+        expected[{"MGB_PROFILE_", name, "_SHIFT"}] = shift;
+        expected[{"MGB_PROFILE_", name, "_MASK"}]  = longint'(hit[k]);
+      end
+    end
+    check(words == 1, $sformatf("profile field %s decodes from %0d words", name, words));
+  endfunction
+
+  function automatic longint acq_offset(logic [7:0] word);
+    return RegAcqBase + 4 * word;
+  endfunction
+
+  // Expected values from mgb_acq_pkg and mgb_loop_pkg. Where a package gives only a width,
+  // the field position is the document's.
+  function automatic void build_expected_engines();
+    mgb_acq_code_t code;
+    mgb_loop_pkg::loop_gain_t gain;
+    mgb_loop_pkg::loop_track_t track;
+    int shift;
+    int width;
+
+    // Acquisition window
+    expected["MGB_ACQ_WINDOW"] = RegAcqBase;
+    expected["MGB_ACQ_WINDOW_END"] = RegAcqLast;
+    expected["MGB_REG_ACQ_CAPTURE_BLOCK_LO"] = acq_offset(AcqRegCaptureBlockLo);
+    expected["MGB_REG_ACQ_CAPTURE_BLOCK_HI"] = acq_offset(AcqRegCaptureBlockHi);
+    expected["MGB_REG_ACQ_CAPTURE_CFG"] = acq_offset(AcqRegCaptureCfg);
+    expected["MGB_REG_ACQ_CAPTURE_CTRL"] = acq_offset(AcqRegCaptureCtrl);
+    expected["MGB_REG_ACQ_STATUS"] = acq_offset(AcqRegStatus);
+    expected["MGB_REG_ACQ_SNAPSHOT_INDEX_LO"] = acq_offset(AcqRegSnapshotLo);
+    expected["MGB_REG_ACQ_SNAPSHOT_INDEX_HI"] = acq_offset(AcqRegSnapshotHi);
+    expected["MGB_REG_ACQ_FIRST_BIN"] = acq_offset(AcqRegFirstBin);
+    expected["MGB_REG_ACQ_BIN_STEP"] = acq_offset(AcqRegBinStep);
+    expected["MGB_REG_ACQ_SEARCH_CFG"] = acq_offset(AcqRegSearchCfg);
+    expected["MGB_REG_ACQ_CODE_RATE"] = acq_offset(AcqRegCodeRate);
+    expected["MGB_REG_ACQ_WINDOW_INDEX"] = acq_offset(AcqRegWindowIndex);
+    expected["MGB_REG_ACQ_WINDOW_FRAC"] = acq_offset(AcqRegWindowFrac);
+    expected["MGB_REG_ACQ_SEARCH_CTRL"] = acq_offset(AcqRegSearchCtrl);
+    expected["MGB_REG_ACQ_SEARCH_CYCLES"] = acq_offset(AcqRegSearchCycles);
+    expected["MGB_REG_ACQ_CODE_SELECT"] = acq_offset(AcqRegCodeSelect);
+    expected["MGB_REG_ACQ_CODE_SIGNAL"] = acq_offset(AcqRegCodeSignal);
+    expected["MGB_REG_ACQ_CODE_LFSR1_INIT"] = acq_offset(AcqRegCodeLfsr1);
+    expected["MGB_REG_ACQ_CODE_LFSR2_INIT"] = acq_offset(AcqRegCodeLfsr2);
+    expected["MGB_REG_ACQ_CODE_MEM_BASE"] = acq_offset(AcqRegCodeMemBase);
+    expected["MGB_REG_ACQ_RESULT_SELECT"] = acq_offset(AcqRegResultSelect);
+    expected["MGB_REG_ACQ_RESULT_INFO"] = acq_offset(AcqRegResultInfo);
+    expected["MGB_REG_ACQ_RESULT_NOISE"] = acq_offset(AcqRegResultNoise);
+    expected["MGB_REG_ACQ_RESULT_PEAK0_VALUE"] = acq_offset(AcqRegResultPeak);
+    expected["MGB_REG_ACQ_RESULT_PEAK_CELL(3)"] = acq_offset(AcqRegResultLast);
+    expected["MGB_ACQ_PEAK_COUNT"] = NumPeaks;
+
+    // Acquisition fields
+    expected["MGB_ACQ_CAPTURE_CFG_DECIMATION_MASK"] = bits(DecimationWidth) <<
+        document["MGB_ACQ_CAPTURE_CFG_DECIMATION_SHIFT"];
+    expected["MGB_ACQ_CAPTURE_CFG_REQUANT_MASK"] = bits(RequantShiftWidth) <<
+        document["MGB_ACQ_CAPTURE_CFG_REQUANT_SHIFT"];
+    expected["MGB_ACQ_CAPTURE_CTRL_ARM"] = 64'd1 << CaptureArmBit;
+    expected["MGB_ACQ_CAPTURE_CTRL_CANCEL"] = 64'd1 << CaptureCancelBit;
+    expected["MGB_ACQ_STATUS_OUTCOME_MASK"] = bits($bits(mgb_capture_outcome_e)) <<
+        document["MGB_ACQ_STATUS_OUTCOME_SHIFT"];
+    expected["MGB_ACQ_STATUS_CODES_FINISHED_MASK"] = bits(CodeCountWidth) <<
+        document["MGB_ACQ_STATUS_CODES_FINISHED_SHIFT"];
+    expected["MGB_ACQ_OUTCOME_NONE"] = CaptureNone;
+    expected["MGB_ACQ_OUTCOME_COMPLETE"] = CaptureComplete;
+    expected["MGB_ACQ_OUTCOME_GAP"] = CaptureGap;
+    expected["MGB_ACQ_OUTCOME_LATE"] = CaptureLate;
+    expected["MGB_ACQ_OUTCOME_CANCELLED"] = CaptureCancelled;
+    expected["MGB_ACQ_OUTCOME_RESTART"] = CaptureRestart;
+    expected["MGB_ACQ_OUTCOME_OVERRUN"] = CaptureOverrun;
+    expected["MGB_ACQ_FIRST_BIN_MASK"] = bits(MixerPhaseWidth);
+    expected["MGB_ACQ_BIN_STEP_MASK"] = bits(MixerPhaseWidth);
+    expected["MGB_ACQ_SEARCH_CFG_BINS_MASK"] = bits(BinCountWidth) <<
+        document["MGB_ACQ_SEARCH_CFG_BINS_SHIFT"];
+    expected["MGB_ACQ_SEARCH_CFG_CODES_MASK"] = bits(CodeCountWidth) <<
+        document["MGB_ACQ_SEARCH_CFG_CODES_SHIFT"];
+    expected["MGB_ACQ_SEARCH_CFG_SEGMENT"] = 64'd1 << SearchSegmentBit;
+    expected["MGB_ACQ_SEARCH_CFG_SEGMENTS_SHIFT"] = SearchSegmentsLsb;
+    expected["MGB_ACQ_SEARCH_CFG_SEGMENTS_MASK"] = bits(SegmentWidth) << SearchSegmentsLsb;
+    expected["MGB_ACQ_BINS_MAX"] = MaxBins;
+    expected["MGB_ACQ_CODES_MAX"] = MaxCodes;
+    expected["MGB_ACQ_SEGMENTS_MAX"] = bits(SegmentWidth);
+    expected["MGB_ACQ_SEGMENT_CODE_LENGTH_MIN"] = MinSegmentCodeLength;
+    expected["MGB_ACQ_WINDOW_INDEX_MASK"] = bits(CodeIndexWidth);
+    expected["MGB_ACQ_SEARCH_CTRL_START"] = 64'd1 << SearchStartBit;
+    expected["MGB_ACQ_SEARCH_CTRL_ABORT"] = 64'd1 << SearchAbortBit;
+    expected["MGB_ACQ_CODE_SELECT_MASK"] = bits(CodeNumberWidth);
+    expected["MGB_ACQ_CODE_SIGNAL_MASK"] = bits(CodeSignalWidth);
+    expected["MGB_ACQ_CODE_MEM_BASE_MASK"] = bits($bits(code.mem_base));
+    expected["MGB_ACQ_RESULT_SELECT_MASK"] = bits(CodeNumberWidth);
+    expected["MGB_ACQ_RESULT_INFO_PEAKS_MASK"] = bits(PeakCountWidth) <<
+        document["MGB_ACQ_RESULT_INFO_PEAKS_SHIFT"];
+    expected["MGB_ACQ_PEAK_CELL_LAG_MASK"] = bits(LagWidth) <<
+        document["MGB_ACQ_PEAK_CELL_LAG_SHIFT"];
+    expected["MGB_ACQ_PEAK_CELL_BIN_MASK"] = bits(BinWidth) <<
+        document["MGB_ACQ_PEAK_CELL_BIN_SHIFT"];
+
+    // Acquisition events
+    expected["MGB_EVENT_ACQ_RESULT"] = EvAcqResult;
+    expected["MGB_EVENT_ACQ_SEARCH_END"] = EvAcqSearchEnd;
+    expected["MGB_EVENT_CAPTURE_ABORTED"] = EvCaptureAborted;
+    expected["MGB_EVENT_CAPTURE_LATE"] = EvCaptureLate;
+    expected["MGB_EVENT_CAPTURE_CANCELLED"] = EvCaptureCancelled;
+    expected["MGB_EVENT_ACQ_CODE_MASK"] = bits(CodeNumberWidth);
+    expected["MGB_EVENT_ACQ_PEAKS_MASK"] = bits(PeakCountWidth);
+    expected["MGB_EVENT_ACQ_NOISE_MASK"] = bits(QuotientWidth);
+    expected["MGB_EVENT_PEAK_VALUE_MASK"] = bits(CellWidth);
+    expected["MGB_EVENT_PEAK_LAG_MASK"] = bits(LagWidth);
+    expected["MGB_EVENT_PEAK_BIN_MASK"] = bits(BinWidth);
+    expected["MGB_EVENT_SEARCH_CODES_MASK"] = bits(CodeCountWidth);
+
+    // Loop status widths of measurement beat 6
+    expected["MGB_MEAS_CN0_MASK"] = bits(mgb_loop_pkg::LevelWidth);
+    expected["MGB_MEAS_BIT_COUNT_MASK"] = bits($bits(track.bit_count));
+    expected["MGB_MEAS_BIT_POSITION_MASK"] = bits(mgb_loop_pkg::PositionWidth);
+    expected["MGB_MEAS_BIT_EDGE_MASK"] = bits(mgb_loop_pkg::PositionWidth);
+
+    // Profile words, through the loop engine's decoder
+    foreach (ProfileFields[i]) expect_profile(ProfileFields[i]);
+    gain = '0;
+    gain.mantissa = '1;
+    span(512'(gain), shift, width);
+    expected["MGB_PROFILE_GAIN_M_SHIFT"] = shift;
+    expected["MGB_PROFILE_GAIN_M_MASK"] = bits(width) << shift;
+    gain = '0;
+    gain.shift = '1;
+    span(512'(gain), shift, width);
+    expected["MGB_PROFILE_GAIN_S_SHIFT"] = shift;
+    expected["MGB_PROFILE_GAIN_S_MASK"]  = bits(width) << shift;
+  endfunction
+
+  // Document values stand where no package constant exists, and must agree where one does
+  int unsigned from_document = 0;
+  bit document_only[string];
+
+  function automatic void merge_document();
+    foreach (document[name]) begin
+      if (expected.exists(name)) begin
+        check(document[name] == expected[name], $sformatf(
+              "%s: the interface document gives 0x%0h, the package 0x%0h",
+              name,
+              document[name],
+              expected[name]
+              ));
+      end else begin
+        expected[name] = document[name];
+        document_only[name] = 1'b1;
+        from_document++;
+      end
+    end
+  endfunction
+
+  // Fields sharing a record beat or a profile word must not overlap
+  function automatic void check_disjoint(string prefixes[], bit in_place, string what);
+    longint used;
+    used = 0;
+    foreach (prefixes[i]) begin
+      longint field;
+      field = hv({prefixes[i], "_MASK"});
+      if (!in_place) field = field << hv({prefixes[i], "_SHIFT"});
+      check((used & field) == 0, $sformatf("%s: %s overlaps another field", what, prefixes[i]));
+      used |= field;
+    end
+  endfunction
+
   // Engine under test
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -505,10 +743,12 @@ module tb_regs;
   logic rec_idle = 1'b0;
   logic [3:0] irq;
 
-  // The acquisition window answers every access with DECERR, as if nothing sat behind it
+  // The acquisition window answers every access with OKAY and the word offset it was given
+  localparam logic [23:0] AcqAnswer = 24'hACC0_00;
   logic acq_req_valid;
   mgb_acq_reg_req_t acq_req;
   logic acq_rsp_valid = 1'b0;
+  mgb_acq_reg_rsp_t acq_rsp = '0;
   logic acq_done = 1'b0;
 
   mgb_host #(
@@ -578,7 +818,7 @@ module tb_regs;
       .acq_req_ready_i   (1'b1),
       .acq_req_o         (acq_req),
       .acq_rsp_valid_i   (acq_rsp_valid),
-      .acq_rsp_i         ('{rdata: 32'd0, resp: AxiDecErr}),
+      .acq_rsp_i         (acq_rsp),
       .acq_done_i        (acq_done),
       .acq_idle_i        (1'b1),
       .irq_o             (irq)
@@ -589,6 +829,8 @@ module tb_regs;
   mgb_cmd_req_t last_cmd;
   mgb_mode_req_t last_mode;
   int unsigned mode_requests = 0;
+  mgb_acq_reg_req_t last_acq;
+  int unsigned acq_requests = 0;
   int unsigned epoch_loads = 0;
 
   always @(posedge clk) begin
@@ -597,6 +839,11 @@ module tb_regs;
     mode_rsp_valid <= mode_req_valid;
     cm_rsp_valid <= cm_req_valid;
     acq_rsp_valid <= acq_req_valid && !acq_rsp_valid;
+    acq_rsp <= '{rdata: {AcqAnswer, acq_req.addr}, resp: AxiOkay};
+    if (acq_req_valid && !acq_rsp_valid) begin
+      last_acq <= acq_req;
+      acq_requests++;
+    end
     cm_rsp.rdata <= {20'h5A5A5, cm_req.addr};
     if (commit_req_valid) last_commit <= commit_req;
     if (cmd_req_valid) last_cmd <= cmd_req;
@@ -882,8 +1129,108 @@ module tb_regs;
       end
     end
     read_write(mgb_regs_profile(5, 3), bits(32), "PROFILE 5 word 3");
+    // The word after the last profile is the first of the acquisition window
     bfm.read(32'(mgb_regs_profile(7, 7) + 4), rdata_end, resp_end);
-    check(resp_end == AxilDecErr && rdata_end == 0, "no register after the last profile");
+    check(
+        resp_end == AxilOkay && rdata_end == {AcqAnswer, 8'h00} && !last_acq.write &&
+            last_acq.addr == 0,
+        "the word after the last profile reaches the acquisition engine");
+
+    // Acquisition window: each header offset reaches the engine as its package word offset
+    begin
+      string acq_regs[] = '{
+          "MGB_REG_ACQ_CAPTURE_BLOCK_LO",
+          "MGB_REG_ACQ_CAPTURE_BLOCK_HI",
+          "MGB_REG_ACQ_CAPTURE_CFG",
+          "MGB_REG_ACQ_CAPTURE_CTRL",
+          "MGB_REG_ACQ_STATUS",
+          "MGB_REG_ACQ_SNAPSHOT_INDEX_LO",
+          "MGB_REG_ACQ_SNAPSHOT_INDEX_HI",
+          "MGB_REG_ACQ_FIRST_BIN",
+          "MGB_REG_ACQ_BIN_STEP",
+          "MGB_REG_ACQ_SEARCH_CFG",
+          "MGB_REG_ACQ_CODE_RATE",
+          "MGB_REG_ACQ_WINDOW_INDEX",
+          "MGB_REG_ACQ_WINDOW_FRAC",
+          "MGB_REG_ACQ_SEARCH_CTRL",
+          "MGB_REG_ACQ_SEARCH_CYCLES",
+          "MGB_REG_ACQ_CODE_SELECT",
+          "MGB_REG_ACQ_CODE_SIGNAL",
+          "MGB_REG_ACQ_CODE_LFSR1_INIT",
+          "MGB_REG_ACQ_CODE_LFSR2_INIT",
+          "MGB_REG_ACQ_CODE_MEM_BASE",
+          "MGB_REG_ACQ_RESULT_SELECT",
+          "MGB_REG_ACQ_RESULT_INFO",
+          "MGB_REG_ACQ_RESULT_NOISE",
+          "MGB_REG_ACQ_RESULT_PEAK0_VALUE",
+          "MGB_REG_ACQ_RESULT_PEAK0_CELL"
+      };
+      foreach (acq_regs[i]) begin
+        logic [7:0] word;
+        int unsigned requests_before;
+        word = 8'((expected[acq_regs[i]] - RegAcqBase) / 4);
+        requests_before = acq_requests;
+        read(hv(acq_regs[i]), {AcqAnswer, word}, acq_regs[i]);
+        check(acq_requests == requests_before + 1 && !last_acq.write && last_acq.addr == word,
+              $sformatf("%s read reaches word 0x%02h", acq_regs[i], word));
+        write(hv(acq_regs[i]), 32'h5EED_0000 | i, AxilOkay, acq_regs[i]);
+        check(
+            acq_requests == requests_before + 2 && last_acq.write && last_acq.addr == word &&
+                last_acq.wdata == (32'h5EED_0000 | i),
+            $sformatf("%s write reaches word 0x%02h", acq_regs[i], word));
+      end
+    end
+    for (int p = 0; p < int'(hv("MGB_ACQ_PEAK_COUNT")); p++) begin
+      read(mgb_regs_acq_peak_value(p), {AcqAnswer, 8'(AcqRegResultPeak + 2 * p)}, "PEAK VALUE");
+      read(mgb_regs_acq_peak_cell(p), {AcqAnswer, 8'(AcqRegResultPeak + 2 * p + 1)}, "PEAK CELL");
+    end
+    read(hv("MGB_ACQ_WINDOW_END"), {AcqAnswer, 8'h3F}, "ACQ_WINDOW_END");
+
+    // Profile fields composed through the header reach the loop engine's decoder
+    begin
+      logic [ProfileWords-1:0][31:0] words;
+      longint values[string];
+      mgb_loop_pkg::loop_profile_fields_t fields;
+      longint gain;
+      words = '0;
+      foreach (ProfileFields[i]) begin
+        string name;
+        int word_index;
+        int shift;
+        longint mask;
+        longint value;
+        name = ProfileFields[i];
+        word_index = int'(hv({"MGB_PROFILE_", name, "_WORD"}));
+        shift = int'(hv({"MGB_PROFILE_", name, "_SHIFT"}));
+        mask = hv({"MGB_PROFILE_", name, "_MASK"});
+        value = (64'h9E37_79B9_7F4A_7C15 >> (3 * i)) & (mask >> shift);
+        if (value == 0) value = mask >> shift;
+        values[name] = value;
+        words[word_index] |= 32'((value << shift) & mask);
+      end
+      for (int k = 0; k < ProfileWords; k++) begin
+        write(mgb_regs_profile(2, k), words[k], AxilOkay, "PROFILE fields");
+      end
+      fields = mgb_loop_pkg::decode_profile(profiles[2]);
+      foreach (ProfileFields[i]) begin
+        longint seen;
+        seen = profile_member(fields, ProfileFields[i]);
+        check(seen == values[ProfileFields[i]], $sformatf(
+              "profile field %s: decoded 0x%0h, written 0x%0h",
+              ProfileFields[i],
+              seen,
+              values[ProfileFields[i]]
+              ));
+      end
+
+      gain = ((64'h2C5 << hv("MGB_PROFILE_GAIN_M_SHIFT")) & hv("MGB_PROFILE_GAIN_M_MASK")) |
+          ((64'h2B << hv("MGB_PROFILE_GAIN_S_SHIFT")) & hv("MGB_PROFILE_GAIN_S_MASK"));
+      gain = (gain << hv("MGB_PROFILE_C2_SHIFT")) & hv("MGB_PROFILE_C2_MASK");
+      write(mgb_regs_profile(4, int'(hv("MGB_PROFILE_C2_WORD"))), gain, AxilOkay, "PROFILE gain");
+      fields = mgb_loop_pkg::decode_profile(profiles[4]);
+      check(fields.dll_integral.mantissa == 10'h2C5 && fields.dll_integral.shift == 6'h2B,
+            "gain mantissa and shift");
+    end
 
     // Status and indices
     stopped = 1'b1;
@@ -996,6 +1343,47 @@ module tb_regs;
     count = mgb_regs_count();
     for (int i = 0; i < count; i++) header[mgb_regs_name(i)] = mgb_regs_value(i);
     build_expected();
+    type_document();
+    build_expected_engines();
+    merge_document();
+    check_disjoint(
+        '{"MGB_DUMP_PERIOD", "MGB_DUMP_PHASE_ERROR", "MGB_DUMP_CODE_ERROR", "MGB_DUMP_FREQ_ERROR"},
+        1'b0, "dump loop beat");
+    check_disjoint(
+        '{
+            "MGB_MEAS_CN0",
+            "MGB_MEAS_PLL_LOCK",
+            "MGB_MEAS_CODE_LOCK",
+            "MGB_MEAS_BIT_SYNC",
+            "MGB_MEAS_DATA_BIT",
+            "MGB_MEAS_DATA_BIT_VALID",
+            "MGB_MEAS_FLL_VALID",
+            "MGB_MEAS_BIT_COUNT",
+            "MGB_MEAS_BIT_POSITION",
+            "MGB_MEAS_BIT_EDGE"
+        },
+        1'b0, "measurement loop beat");
+    check_disjoint(
+        '{
+            "MGB_EVENT_ACQ_CODE",
+            "MGB_EVENT_ACQ_PEAKS",
+            "MGB_EVENT_ACQ_OVERFLOW",
+            "MGB_EVENT_ACQ_NOISE"
+        },
+        1'b0, "acquisition result detail");
+    check_disjoint('{"MGB_EVENT_PEAK_VALUE", "MGB_EVENT_PEAK_LAG", "MGB_EVENT_PEAK_BIN"}, 1'b0,
+                   "acquisition peak");
+    check_disjoint('{"MGB_EVENT_SEARCH_CODES", "MGB_EVENT_SEARCH_ABORTED"}, 1'b0, "search ended");
+    for (int k = 0; k < ProfileWords; k++) begin
+      string in_word[$];
+      in_word.delete();
+      foreach (ProfileFields[i]) begin
+        if (hv({"MGB_PROFILE_", ProfileFields[i], "_WORD"}) == k) begin
+          in_word.push_back({"MGB_PROFILE_", ProfileFields[i]});
+        end
+      end
+      check_disjoint(in_word, 1'b1, $sformatf("profile word %0d", k));
+    end
     drive_behaviour();
 
     // Every header macro has exactly the expected value
@@ -1005,13 +1393,22 @@ module tb_regs;
               "%s = %0d has no counterpart in the package or RTL", name, header[name]));
       end else begin
         check(header[name] == expected[name], $sformatf(
-              "%s = 0x%0h, package or RTL gives 0x%0h", name, header[name], expected[name]));
+              "%s = 0x%0h, %s gives 0x%0h",
+              name,
+              header[name],
+              document_only.exists(
+                  name
+              ) ? "the interface document" : "package or RTL",
+              expected[name]
+              ));
       end
     end
     foreach (expected[name]) begin
       if (!header.exists(name)) check(1'b0, $sformatf("%s is missing from the header", name));
     end
 
+    $display("tb_regs: %0d header macros, %0d from the interface document alone", count,
+             from_document);
     $display("tb_regs: %0d header macros, %0d checks passed, %0d failed", count, passes, fails);
     if (fails != 0 || count == 0) $fatal(1, "tb_regs: FAILED");
     $display("%0d passed, %0d failed", passes, fails);
