@@ -14,7 +14,10 @@ module mgb_cdc_fifo_formal (
 );
 
   localparam int unsigned Depth = 4;
-  localparam int unsigned CountWidth = 4;
+  // Sequence numbers modulo 8 are enough: the FIFO holds at most four
+  // words, so a lost, repeated or reordered word always reads as a number
+  // other than the expected one. The narrower storage shortens the proof.
+  localparam int unsigned CountWidth = 3;
 
   typedef logic [CountWidth-1:0] count_t;
 

@@ -1,11 +1,11 @@
 // Formal harness for the correlator's visits and its per-block progress
 //
-// The real scheduler, datapath and visit end run with two channels and one
-// commit entry, and the context and configuration RAMs return free values.
-// Everything around them is free within its own interface rules: the host,
-// the tagged block stream, the sample ring's read port, a code generator that
-// gives 64 groups per load, and a loop engine that answers each
-// hardware-loop dump within the specification's 48 cycles.
+// The real scheduler, datapath and visit end run with two channels and two
+// commit entries, so both channels can start in one block, and the RAMs
+// return free values. Everything around them is free within its own
+// interface rules: the host, the tagged block stream, the sample ring's read
+// port, a code generator that gives 64 groups per load, and a loop engine
+// that answers each hardware-loop dump within the specification's 48 cycles.
 module mgb_correlator_formal
   import mgb_pkg::*;
 (
@@ -23,14 +23,14 @@ module mgb_correlator_formal
     input mgb_cg_group_t cg_group_i,
     input mgb_code_ctx_t cg_store_i,
 
-    input logic            commit_req_valid_i,
-    input mgb_commit_req_t commit_req_i,
-    input logic            cmd_req_valid_i,
-    input mgb_cmd_req_t    cmd_req_i,
-    input logic            mode_req_valid_i,
-    input mgb_mode_req_t   mode_req_i,
-    input logic            stop_i,
-    input logic [1:0]      chan_error_clear_i,
+    input logic                  commit_req_valid_i,
+    input mgb_commit_req_t       commit_req_i,
+    input logic                  cmd_req_valid_i,
+    input mgb_cmd_req_t          cmd_req_i,
+    input logic                  mode_req_valid_i,
+    input mgb_mode_req_t         mode_req_i,
+    input logic                  stop_i,
+    input logic            [1:0] chan_error_clear_i,
 
     input logic item_ready_i,
 
@@ -40,7 +40,7 @@ module mgb_correlator_formal
 
   localparam mgb_cfg_t Cfg = '{
       NumChannels: 2,
-      NumCommits: 1,
+      NumCommits: 2,
       RingSlots: 4,
       CdcDepth: 4,
       RecordQueueDepth: 4,
@@ -86,39 +86,39 @@ module mgb_correlator_formal
   );
 
   // Design under proof
-  logic                                   block_ready;
-  logic                                   ring_req_valid;
-  mgb_ring_req_t                          ring_req;
-  logic                                   ring_rsp_valid_q;
-  logic                                   release_valid;
-  logic             [SlotWidth-1:0]       release_slot;
-  logic                                   cg_load_valid;
-  logic                                   cg_load_ready;
-  mgb_cg_load_t                           cg_load;
-  logic                                   cg_group_valid;
-  logic                                   cg_group_ready;
-  logic                                   cg_store_valid_q;
-  channel_t                               cg_store_channel_q;
-  logic                                   commit_req_ready;
-  logic                                   commit_rsp_valid;
-  mgb_commit_rsp_t                        commit_rsp;
-  logic                                   cmd_req_ready;
-  logic                                   cmd_rsp_valid;
-  mgb_cmd_rsp_t                           cmd_rsp;
-  logic                                   mode_req_ready;
-  logic                                   mode_rsp_valid;
-  mgb_mode_rsp_t                          mode_rsp;
-  logic                                   stopped;
-  logic                                   busy;
-  mgb_chan_status_t [NumChannels-1:0]     chan_status;
-  logic             [NumChannels-1:0]     chan_enable;
-  logic             [NumChannels-1:0]     chan_error;
-  logic             [Cfg.NumCommits-1:0]  commit_used;
-  block_index_t                           block_index;
-  logic                                   chan_error_irq;
-  logic                                   block_lost;
-  logic                                   item_valid;
-  mgb_loop_item_t                         item;
+  logic                                  block_ready;
+  logic                                  ring_req_valid;
+  mgb_ring_req_t                         ring_req;
+  logic                                  ring_rsp_valid_q;
+  logic                                  release_valid;
+  logic             [     SlotWidth-1:0] release_slot;
+  logic                                  cg_load_valid;
+  logic                                  cg_load_ready;
+  mgb_cg_load_t                          cg_load;
+  logic                                  cg_group_valid;
+  logic                                  cg_group_ready;
+  logic                                  cg_store_valid_q;
+  channel_t                              cg_store_channel_q;
+  logic                                  commit_req_ready;
+  logic                                  commit_rsp_valid;
+  mgb_commit_rsp_t                       commit_rsp;
+  logic                                  cmd_req_ready;
+  logic                                  cmd_rsp_valid;
+  mgb_cmd_rsp_t                          cmd_rsp;
+  logic                                  mode_req_ready;
+  logic                                  mode_rsp_valid;
+  mgb_mode_rsp_t                         mode_rsp;
+  logic                                  stopped;
+  logic                                  busy;
+  mgb_chan_status_t [   NumChannels-1:0] chan_status;
+  logic             [   NumChannels-1:0] chan_enable;
+  logic             [   NumChannels-1:0] chan_error;
+  logic             [Cfg.NumCommits-1:0] commit_used;
+  block_index_t                          block_index;
+  logic                                  chan_error_irq;
+  logic                                  block_lost;
+  logic                                  item_valid;
+  mgb_loop_item_t                        item;
 
   mgb_correlator #(
       .Cfg(Cfg)
@@ -190,20 +190,20 @@ module mgb_correlator_formal
   logic item_fire;
 
   assign block_fire = block_valid_i && block_ready;
-  assign ring_fire = ring_req_valid && ring_req_ready_i;
-  assign load_fire = cg_load_valid && cg_load_ready;
+  assign ring_fire  = ring_req_valid && ring_req_ready_i;
+  assign load_fire  = cg_load_valid && cg_load_ready;
   assign group_fire = cg_group_valid && cg_group_ready;
-  assign item_fire = item_valid && item_ready_i;
+  assign item_fire  = item_valid && item_ready_i;
 
   // Host requests and the block stream hold until taken
-  logic                    block_wait_q;
-  mgb_block_tag_t          block_held_q;
-  logic                    commit_wait_q;
-  mgb_commit_req_t         commit_held_q;
-  logic                    cmd_wait_q;
-  mgb_cmd_req_t            cmd_held_q;
-  logic                    mode_wait_q;
-  mgb_mode_req_t           mode_held_q;
+  logic            block_wait_q;
+  mgb_block_tag_t  block_held_q;
+  logic            commit_wait_q;
+  mgb_commit_req_t commit_held_q;
+  logic            cmd_wait_q;
+  mgb_cmd_req_t    cmd_held_q;
+  logic            mode_wait_q;
+  mgb_mode_req_t   mode_held_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,9 +298,9 @@ module mgb_correlator_formal
   channel_t [CgLoads-1:0] cg_channel_q;
   logic cg_last_group;
 
-  assign cg_load_ready = cg_load_ready_i && (cg_loads_q < 2'(CgLoads));
+  assign cg_load_ready  = cg_load_ready_i && (cg_loads_q < 2'(CgLoads));
   assign cg_group_valid = cg_group_valid_i && (cg_loads_q != '0);
-  assign cg_last_group = group_fire && (cg_group_q == GroupWidth'(BlockGroups - 1));
+  assign cg_last_group  = group_fire && (cg_group_q == GroupWidth'(BlockGroups - 1));
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,12 +315,12 @@ module mgb_correlator_formal
         cg_group_q <= cg_group_q + 1'b1;
       end
       if (load_fire) begin
-        cg_channel_q[cg_loads_q - 2'(cg_last_group)] <= cg_load.channel;
+        cg_channel_q[cg_loads_q-2'(cg_last_group)] <= cg_load.channel;
       end
       if (cg_last_group) begin
         cg_channel_q[0] <= cg_channel_q[1];
       end
-      cg_store_valid_q <= cg_last_group;
+      cg_store_valid_q   <= cg_last_group;
       cg_store_channel_q <= cg_channel_q[0];
     end
   end
@@ -458,7 +458,7 @@ module mgb_correlator_formal
   logic read_pop;
 
   assign read_push = load_fire && tag_q.blk.kind == BlockReady;
-  assign read_pop = ring_fire && read_group_q == GroupWidth'(BlockGroups - 1);
+  assign read_pop  = ring_fire && read_group_q == GroupWidth'(BlockGroups - 1);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,7 +479,7 @@ module mgb_correlator_formal
       end
     end
     if (read_push) begin
-      read_slot_q[read_count_q - 3'(read_pop)] <= tag_q.blk.slot;
+      read_slot_q[read_count_q-3'(read_pop)] <= tag_q.blk.slot;
     end
   end
 
@@ -549,7 +549,7 @@ module mgb_correlator_formal
     if (!rst_n) begin
       open_count_q <= '0;
       open_block_q <= '0;
-      open_age_q <= '0;
+      open_age_q   <= '0;
     end else begin
       open_count_q <= open_count_q + 3'(open_push) - 3'(open_pop);
       for (int e = 0; e < OpenDepth; e++) begin
@@ -560,12 +560,12 @@ module mgb_correlator_formal
       if (open_pop) begin
         for (int e = 0; e < OpenDepth - 1; e++) begin
           open_block_q[e] <= open_block_q[e+1];
-          open_age_q[e] <= (open_age_q[e+1] != '1) ? open_age_q[e+1] + 1'b1 : open_age_q[e+1];
+          open_age_q[e]   <= (open_age_q[e+1] != '1) ? open_age_q[e+1] + 1'b1 : open_age_q[e+1];
         end
       end
       if (open_push) begin
         open_block_q[open_count_q-3'(open_pop)] <= block_i.blk.block;
-        open_age_q[open_count_q-3'(open_pop)] <= '0;
+        open_age_q[open_count_q-3'(open_pop)]   <= '0;
       end
     end
   end

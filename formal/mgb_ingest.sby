@@ -9,6 +9,7 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 2700
 bmc: mode bmc
 bmc: depth 40
 cover: mode cover
@@ -16,8 +17,8 @@ cover: depth 40
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
-cover: smtbmc yices
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top mgb_ingest_formal mgb_pkg.sv mgb_sync.sv mgb_reset_sync.sv mgb_cdc_restart.sv mgb_cdc_fifo.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv

@@ -8,15 +8,15 @@
 module mgb_ingest_formal
   import mgb_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_raw_ni,
-    input logic                 fe_rst_raw_ni,
-    input logic                 fe_valid_i,
-    input logic [          7:0] fe_skip_i,
-    input logic                 block_ready_i,
-    input logic                 release_valid_i,
-    input logic [SlotWidth-1:0] release_slot_i,
-    input logic                 ring_req_valid_i,
+    input logic                     clk_i,
+    input logic                     rst_raw_ni,
+    input logic                     fe_rst_raw_ni,
+    input logic                     fe_valid_i,
+    input logic [              7:0] fe_skip_i,
+    input logic                     block_ready_i,
+    input logic                     release_valid_i,
+    input logic [    SlotWidth-1:0] release_slot_i,
+    input logic                     ring_req_valid_i,
     input logic [RingAddrWidth-1:0] ring_addr_i
 );
 
@@ -94,20 +94,20 @@ module mgb_ingest_formal
   end
 
   // Design under proof
-  logic          block_valid;
-  mgb_block_t    block;
-  logic          ring_req_ready;
-  mgb_ring_req_t ring_req;
-  logic          ring_rsp_valid;
-  mgb_ring_rsp_t ring_rsp;
-  logic          word_valid;
-  mgb_word_t     word;
-  logic          fifo_drop;
-  logic          block_lost;
-  logic          slot_busy;
-  logic          fe_restart;
-  logic          fe_running;
-  logic [SampleIndexWidth-1:0] sample_index;
+  logic                                 block_valid;
+  mgb_block_t                           block;
+  logic                                 ring_req_ready;
+  mgb_ring_req_t                        ring_req;
+  logic                                 ring_rsp_valid;
+  mgb_ring_rsp_t                        ring_rsp;
+  logic                                 word_valid;
+  mgb_word_t                            word;
+  logic                                 fifo_drop;
+  logic                                 block_lost;
+  logic                                 slot_busy;
+  logic                                 fe_restart;
+  logic                                 fe_running;
+  logic          [SampleIndexWidth-1:0] sample_index;
 
   assign ring_req.addr = ring_addr_i;
 
@@ -200,6 +200,7 @@ module mgb_ingest_formal
   logic watch_reported_q;
   logic order_seen_q;
   block_index_t order_last_q;
+  logic order_restart_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,6 +210,7 @@ module mgb_ingest_formal
       watch_reported_q <= 1'b0;
       order_seen_q <= 1'b0;
       order_last_q <= '0;
+      order_restart_q <= 1'b0;
     end else begin
       if (fe_restart || (take && block.kind == BlockRestart)) begin
         restart_seen_q <= 1'b1;
@@ -226,6 +228,7 @@ module mgb_ingest_formal
       if (take) begin
         order_seen_q <= block.kind != BlockRestart;
         order_last_q <= block.block;
+        order_restart_q <= block.kind == BlockRestart;
       end
     end
   end
@@ -241,6 +244,11 @@ module mgb_ingest_formal
 
       // Block events in consecutive order, from zero after a restart marker
       assert (!(take_block && order_seen_q && block.block != order_last_q + 1'b1));
+      assert (!(take_block && order_restart_q && block.block != '0));
+
+      // A ready block comes in its own slot, after the correlator released it
+      assert (!(take && block.kind == BlockReady
+                && (held_q[block.slot] || block.slot != block.block[SlotWidth-1:0])));
     end
 
     if (checking) begin
@@ -254,8 +262,7 @@ module mgb_ingest_formal
       assert (!(take_block && block.block == watch && watch_reported_q));
 
       // A block with words in the ring is never passed over without an event
-      assert (!(take_block && block.block > watch && watch_written_q != '0
-                && !watch_reported_q));
+      assert (!(take_block && block.block > watch && watch_written_q != '0 && !watch_reported_q));
 
       // Nothing written once its block has been reported
       assert (!(word_valid && write_block == watch && watch_reported_q));

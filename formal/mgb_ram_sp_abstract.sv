@@ -17,7 +17,7 @@ module mgb_ram_sp #(
     output logic [       Width-1:0] rdata_o
 );
 
-  (* anyseq *) logic [Width-1:0] read_value;
+  (* anyseq *)logic [Width-1:0] read_value;
   logic [Width-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin

@@ -13,16 +13,16 @@ module mgb_conservation_sva
     parameter type word_t  = mgb_word_t,
     parameter type block_t = mgb_block_t
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 block_valid_o,
-    input logic                 block_ready_i,
-    input block_t               block_o,
-    input logic                 release_valid_i,
-    input logic [SlotWidth-1:0] release_slot_i,
-    input logic                 word_valid_o,
-    input word_t                word_o,
-    input logic                 fe_restart_o
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   block_valid_o,
+    input logic                   block_ready_i,
+    input block_t                 block_o,
+    input logic                   release_valid_i,
+    input logic   [SlotWidth-1:0] release_slot_i,
+    input logic                   word_valid_o,
+    input word_t                  word_o,
+    input logic                   fe_restart_o
 );
 
   localparam int unsigned Slots = 2 ** SlotWidth;
@@ -49,6 +49,7 @@ module mgb_conservation_sva
   logic restart_seen_q;
   logic order_seen_q;
   block_index_t order_last_q;
+  logic order_restart_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,6 +60,7 @@ module mgb_conservation_sva
       restart_seen_q <= 1'b0;
       order_seen_q <= 1'b0;
       order_last_q <= '0;
+      order_restart_q <= 1'b0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
         if (release_valid_i && release_slot_i == SlotWidth'(s)) begin
@@ -86,6 +88,7 @@ module mgb_conservation_sva
       if (take) begin
         order_seen_q <= block_o.kind != BlockRestart;
         order_last_q <= block_o.block;
+        order_restart_q <= block_o.kind == BlockRestart;
       end
     end
   end
@@ -102,15 +105,21 @@ module mgb_conservation_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_valid_i |-> held_q[release_slot_i]);
 
-  // A ready block comes in a slot the correlator has released
+  // A ready block comes in its own slot, after the correlator released it
   ready_slot_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take && block_o.kind == BlockReady |-> !held_q[block_o.slot]);
+      take && block_o.kind == BlockReady
+      |-> !held_q[block_o.slot] && block_o.slot == block_o.block[SlotWidth-1:0]);
 
   // Block events in consecutive order, so no block is reported twice or passed over
   event_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_block && order_seen_q |-> block_o.block == order_last_q + 1'b1);
+
+  // Block 0 first after a restart marker
+  event_restart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_block && order_restart_q |-> block_o.block == '0);
 
   // A ready block had all 64 words written into its own slot
   ready_complete_a :

@@ -13,13 +13,13 @@ module mgb_progress_sva
     parameter int unsigned NumChannels = 64,
     parameter type block_tag_t = mgb_block_tag_t
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       block_valid_i,
-    input logic                       block_ready_o,
-    input block_tag_t                 block_i,
-    input logic                       stop_i,
-    input logic [BlockIndexWidth-1:0] block_index_o
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             block_valid_i,
+    input logic                             block_ready_o,
+    input block_tag_t                       block_i,
+    input logic                             stop_i,
+    input logic       [BlockIndexWidth-1:0] block_index_o
 );
 
   localparam int unsigned VisitBudget = 80;
@@ -76,7 +76,7 @@ module mgb_progress_sva
     if (!rst_ni) begin
       open_count_q <= '0;
       open_block_q <= '0;
-      open_age_q <= '0;
+      open_age_q   <= '0;
     end else begin
       open_count_q <= open_count_q + OpenCountWidth'(open_push) - OpenCountWidth'(open_pop);
       for (int e = 0; e < OpenDepth; e++) begin
@@ -87,12 +87,12 @@ module mgb_progress_sva
       if (open_pop) begin
         for (int e = 0; e < OpenDepth - 1; e++) begin
           open_block_q[e] <= open_block_q[e+1];
-          open_age_q[e] <= stop_i ? open_age_q[e+1] : older(open_age_q[e+1]);
+          open_age_q[e]   <= stop_i ? open_age_q[e+1] : older(open_age_q[e+1]);
         end
       end
       if (open_push) begin
         open_block_q[open_tail] <= block_i.blk.block;
-        open_age_q[open_tail] <= '0;
+        open_age_q[open_tail]   <= '0;
       end
     end
   end

@@ -14,20 +14,20 @@ module mgb_visits_sva
     parameter type ring_req_t = mgb_ring_req_t,
     parameter type cg_load_t = mgb_cg_load_t
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       block_valid_i,
-    input logic                       block_ready_o,
-    input block_tag_t                 block_i,
-    input logic                       ring_req_valid_o,
-    input logic                       ring_req_ready_i,
-    input ring_req_t                  ring_req_o,
-    input logic                       release_valid_o,
-    input logic     [  SlotWidth-1:0] release_slot_o,
-    input logic                       cg_load_valid_o,
-    input logic                       cg_load_ready_i,
-    input cg_load_t                   cg_load_o,
-    input logic     [NumChannels-1:0] chan_enable_o
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         block_valid_i,
+    input logic                         block_ready_o,
+    input block_tag_t                   block_i,
+    input logic                         ring_req_valid_o,
+    input logic                         ring_req_ready_i,
+    input ring_req_t                    ring_req_o,
+    input logic                         release_valid_o,
+    input logic       [  SlotWidth-1:0] release_slot_o,
+    input logic                         cg_load_valid_o,
+    input logic                         cg_load_ready_i,
+    input cg_load_t                     cg_load_o,
+    input logic       [NumChannels-1:0] chan_enable_o
 );
 
   localparam int unsigned Slots = 2 ** SlotWidth;
@@ -100,7 +100,7 @@ module mgb_visits_sva
     if (!rst_ni) begin
       read_count_q <= '0;
       read_group_q <= '0;
-      read_slot_q <= '0;
+      read_slot_q  <= '0;
     end else begin
       read_count_q <= read_count_q + ReadCountWidth'(read_push) - ReadCountWidth'(read_pop);
       if (ring_fire) begin
