@@ -5,10 +5,7 @@ The plan of the engine was reviewed before design work by reviewers who
 had only the requirements and the plan, and again later from the
 requirements alone. Each finding below is a concrete case that broke the
 plan, the fix now in the design, and the test or run that covers it. The
-status column says what that test shows on the current design. Rows for
-units that are not built yet (loop engine, acquisition engine) carry the
-rule that the specification now states and the test that the test plan
-holds for them.
+status column says what that test shows on the current design.
 
 First review
 ------------
@@ -37,8 +34,10 @@ First review
      - ``tb_corr`` tests ``one_channel`` (one channel on back-to-back
        blocks) and ``two_channels`` (two channels on back-to-back blocks
        with host commands and a commit on a memory-code channel),
-       bit-exact against the model, pass. Hardware-loop cases wait for
-       the loop engine.
+       bit-exact against the model, pass. With hardware loops:
+       ``tb_corr`` tests ``hw_loops`` (interlock, one and two channels)
+       and ``hw_loops_64``, and ``tb_loop`` test ``hazards`` (the same
+       channel in consecutive items), pass.
    * - R2
      - A commit hands a hardware-loop channel to another PRN and Doppler,
        but the old pending command and the old loop state stay in force.
@@ -48,8 +47,12 @@ First review
        advances and a loop-init item resets the loop state. Stale commands
        are dropped.
      - Command discard and generation: ``tb_corr`` test ``rate_epoch``
-       (a waiting command cancelled by a commit), passes. Loop-init and
-       hardware-loop handover: not built yet (loop engine).
+       (a waiting command cancelled by a commit), passes. Handover of a
+       locked hardware-loop channel to another PRN and Doppler: top-level
+       test ``hw_handover`` and ``tb_loop`` test ``handover``, pass.
+       Switching between software and hardware loops with a dump in
+       flight: top-level test ``hw_mode_switch`` and ``tb_loop`` test
+       ``mode_switch``.
    * - R3
      - A commit in a block that holds the new code's epoch gives a
        truncated dump and a boundary dump in one visit, and the channel is
@@ -77,8 +80,9 @@ First review
      - The short path marks the stored prompt invalid, and the next valid
        dump makes a PLL-only update. Per-dump counters follow the period
        index in the dump.
-     - Not built yet (loop engine). The dump already carries the period
-       index and the invalid flag that the rule needs.
+     - Top-level test ``hw_fe_overflow`` (front-end overflow during FLL
+       pull-in, which must lock, bit-exact) and ``tb_loop`` tests
+       ``flags`` and ``overflow_pullin``, pass.
    * - R6
      - After a front-end reset, commits, commands, the epoch schedule and
        a capture stay pinned to old indices and wait for about an hour.
@@ -104,14 +108,22 @@ First review
      - high
      - Unrolled CORDIC with one issue per cycle, and early-minus-late
        normalization by a reciprocal seed and one Newton step.
-     - Not built yet (loop engine).
+     - ``tb_loop`` asserts at most 48 cycles from every dump's accept
+       to its command, for every profile and item kind; every command
+       comes 41 cycles after its dump. Passes.
    * - R9
      - A 97 % true detection rate fails a fixed 100-trial test about one
        time in 12.
      - high
      - Replica matched to the boxcar decimator and fixed-point loss under
        0.3 dB, confirmed by a NumPy model before RTL.
-     - Not built yet (acquisition engine).
+     - ``make acq-model``: fixed-point loss 0.073 dB (standard error
+       0.005 dB) against floating point. The same run finds the correct
+       cell and bin in 965 of 1,000 trials at 40 dB-Hz, against the 98.6 %
+       the budget assumed; floating point gives 96.8 %, so the shortfall
+       comes from the search grid and data-bit changes, not from the
+       fixed point. At 96.5 % a 100-trial test passes about 86 % of the
+       time. Listed in the README's known issues.
    * - R10
      - 128 records in one block with two bursts outstanding and a 1 µs
        round trip land at 78 µs.
@@ -136,7 +148,9 @@ First review
      - medium
      - Both sets of delay lines are listed, with four points a word for
        the longest line and per-stage scaling in the inverse FFT.
-     - Not built yet (acquisition engine).
+     - ``tb_fft``: both FFTs bit-exact against the NumPy model with
+       frames back to back at full rate, passes. ``make synth`` counts
+       six delay-line macros for the two FFTs.
 
 Second review
 -------------
@@ -183,8 +197,8 @@ Second review
      - A change to hardware loops sends a loop-init item with the
        channel's current rates at its next visit, ahead of any dump of
        that visit.
-     - Not built yet (loop engine). The rule is in the test plan of the
-       loop engine.
+     - Top-level test ``hw_mode_switch`` and ``tb_corr`` test
+       ``hw_loops`` (the loop-init carries the current rates).
    * - S4
      - A word dropped during snapshot capture shifts the last part of the
        snapshot, and the search reports a wrong code phase as a normal
@@ -192,5 +206,86 @@ Second review
      - high
      - The capture checks word-index continuity. On a gap it aborts, marks
        the snapshot invalid, reports the error and refuses searches on it.
-     - Not built yet (acquisition engine). The rule is in the test plan
-       of the acquisition engine.
+     - Top-level test ``acq_capture_lost`` (a capture across a lost
+       block aborts, reports and refuses searches).
+
+Review of the tracking path as built
+------------------------------------
+
+The tracking path was read again as a whole once it ran, together with its
+tests, mutant table and constraints, before the loop and acquisition
+engines were added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - T1
+     - The record writer took a record in any cycle with no ready, and its
+       four-record input buffer matched the correlator's spacing exactly.
+       A second producer would overrun it with only an assertion to
+       notice.
+     - high
+     - The writer has an input ready, every producer comes through a
+       round-robin arbiter, and the queue-full drop stays the only loss.
+       The correlator buffers its own items (four entries, derived in the
+       specification) and asserts that none meets a full buffer.
+     - Top-level test ``record_slow_axi`` (64 channels dumping and
+       latching with AXI ready at 10 %, every record in memory or
+       counted), ``record_latency``, and the arbiter's assertions, pass.
+       The acquisition engine is the second producer at the top, but no
+       test drives it at a high record rate.
+   * - T2
+     - Only the crossing had a proof. Sample conservation and the
+       scheduler's progress bound had none.
+     - medium
+     - SymbiYosys harnesses for the ingest and the correlator at two
+       channels with RAM contents abstracted, and the same properties as
+       concurrent SVA bound into the top-level bench.
+     - ``make formal``: the crossing proof passes in about 1.5 minutes.
+       Ingest and correlator pass bounded checks of 40 cycles and their
+       covers, but their unbounded proofs (progress included) time out at
+       45 minutes, so ``make formal`` fails. The SVA pass in
+       ``conservation_long`` and ``full_load_64``.
+   * - T3
+     - The overflow tests accepted any loss from one block before to
+       eight after the disturbance and took the lost set from the
+       engine's own events.
+     - medium
+     - The expected lost blocks are derived from the words offered while
+       the core could not take them, with one block of synchronizer race
+       allowed at each edge.
+     - Top-level tests ``corner_fe_overflow`` and
+       ``corner_ring_overflow``, pass.
+   * - T4
+     - Next-visit and stale host commands were exercised only in the
+       correlator bench.
+     - low
+     - Top-level tests for both, with a stale command racing a commit.
+     - Top-level tests ``host_next_visit`` and ``host_command_race``,
+       pass. They found that CHAN_STATUS dropped its command-pending bit
+       for a few cycles while a visit examined a command that was not
+       due, which is fixed.
+   * - T5
+     - The top level had no assertions on its bus ports.
+     - low
+     - AXI4-Lite and AXI4 protocol assertions at the end of ``mgb_top``,
+       and BREADY now held low in reset like the other ready and valid
+       outputs.
+     - Every top-level test runs with them.
+   * - T6
+     - Files past the 600-line guide, a duplicated function, per-channel
+       command targets in flops read through a wide mux.
+     - low
+     - The code generator, scheduler, datapath, dump unit and loop
+       datapath were split, the find-first-set function lives in the
+       package, and the command targets sit in a register file read at
+       preload.
+     - ``tb_corr`` and ``tb_loop`` give the same cycle and record counts
+       before and after.
+

@@ -455,14 +455,17 @@ Offset   Name                Type  Fields
 0x0B20   FIRST_BIN           RW    [23:0] ``F0``
 0x0B24   BIN_STEP            RW    [23:0] ``FSTEP``
 0x0B28   SEARCH_CFG          RW    [6:0] bins (1 to 64), [13:8] codes (1 to 32),
-                                   [16] SEGMENT
+                                   [16] SEGMENT, [29:24] segments ``G`` (1 to 63)
 0x0B2C   CODE_RATE           RW    code rate ``R``, 2^-32 chip per full-rate sample
+0x0B30   WINDOW_INDEX        RW    [23:0] chip index of the window start ``Q``
+0x0B34   WINDOW_FRAC         RW    fraction of ``Q``, 2^-32 chip
 0x0B38   SEARCH_CTRL         WO    [0] START, [1] ABORT; START gets SLVERR while a
                                    search is busy, while a capture is armed or
                                    running, without a valid snapshot, with bins or
-                                   codes out of range, with SEGMENT set or with a
-                                   zero rate; ABORT wins over START in the same
-                                   write and is ignored when no search runs
+                                   codes out of range or with a zero rate, and
+                                   with SEGMENT set unless the segment rules below
+                                   hold; ABORT wins over START in the same write
+                                   and is ignored when no search runs
 0x0B3C   SEARCH_CYCLES       RO    core cycles from START to the end of the search
 0x0B40   CODE_SELECT         RW    [4:0] code table entry for the next four registers
 0x0B44   CODE_SIGNAL         RW    [2:0] signal table entry of the selected code
@@ -475,7 +478,8 @@ Offset   Name                Type  Fields
 0x0B68   RESULT_NOISE        RO    noise floor ``floor(T / N)``
 0x0B70   RESULT_PEAKp_VALUE  RO    cell value of peak ``p`` (0 to 3)
          (0x0B70 + 8p)
-0x0B74   RESULT_PEAKp_CELL   RO    [15:0] lag of peak ``p``, [21:16] its bin
+0x0B74   RESULT_PEAKp_CELL   RO    [15:0] lag of peak ``p`` (its hypothesis ``h``
+                                   in a segment search), [21:16] its bin
          (0x0B74 + 8p)
 =======  ==================  ====  ===================================================
 
@@ -486,6 +490,22 @@ table and the settings are reset to zero. A search uses code table entries
 ``c``. Results stay until the same code is searched again, and
 RESULT_INFO[16] tells whether they belong to the last search. Peak fields
 above the peak count read as zero.
+
+A START with SEGMENT set runs a segment search of code table entry 0 over
+``G`` segments from ``Q`` with rate ``R``, and gives one result, that of
+code 0. It gets SLVERR unless the codes field is 1, ``G`` is 1 to 63, the
+signal table entry of code 0 is a memory code of at least 2,048 chips and
+the chip index of ``Q`` is below that code's length. The check sees every
+earlier write to the window and the code table, and the signal table as it
+stood two core cycles before the START reached the engine.
+
+An ABORT stops the issue of frames at once, but the frames already in the
+pipeline still pass through it. A code whose last frame was among them is
+therefore finished, with its result and its result event. The search-ended
+event with the aborted flag follows, and BUSY falls when it is made. That
+happens at most 6,400 core cycles after the ABORT is answered, plus any
+time that the engine's event records wait for the record writer, and a
+START in that time gets SLVERR.
 
 The capture outcome codes are 0 none since the last ARM, 1 complete, 2
 aborted on a word-index gap, 3 refused as late, 4 cancelled by CANCEL, 5
@@ -699,8 +719,9 @@ Code  Event                  Block and detail
 12    acquisition result     snapshot start block ``B``; detail [4:0] code,
                              [10:8] peak count, [16] overflow, [63:32] noise
                              floor; beats 4 to 7 hold peaks 0 to 3 as [31:0]
-                             cell value, [47:32] lag, [53:48] bin (zero above
-                             the peak count)
+                             cell value, [47:32] lag (hypothesis in a
+                             segment search), [53:48] bin (zero above the
+                             peak count)
 13    search ended           ``B``; detail [5:0] codes finished, [8] aborted;
                              beat 4 the SEARCH_CYCLES value
 14    capture aborted        block of the word that ended it; detail the index
@@ -748,6 +769,13 @@ Ordering and shared resources
   can be up to one visit (about 64 core cycles) before the visit streams.
   A commit for a disabled channel counts if it was accepted before the
   scheduler passed that channel in the block.
+* A host NCO command and a commit applied to the same channel: a command
+  accepted before the visit reads the pending entries is cancelled by the
+  commit. A command accepted after the visit has advanced the generation
+  carries the new generation and applies normally. A command accepted in
+  the few cycles between the two carries the old generation and is dropped
+  as stale at the channel's next visit. Software that commits a channel
+  should not issue commands to it until the commit-applied event.
 * A code-memory write under a running channel takes effect at a word
   boundary that software cannot predict, so a running memory code must
   not be rewritten. The order between such a write and tracking reads is

@@ -81,15 +81,20 @@ so ``CROSS = iO qP - qO iP`` and ``DOT = iO iP + qO qP``. Both are scaled
 by one common shift. A negative value is replaced by its one's complement
 (``-1 - v``), the two results are ORed, ``n`` is the bit length of that
 (0 for zero), and ``k = max(0, n - 22)``. The CORDIC gets
-``x = DOT >>> k``, ``y = CROSS >>> k`` and ``four_quadrant = 0``, both
-within -2^22 to 2^22 - 1.
-Its angle is ``eF``, the phase advance over one integration, folded into
-half a cycle so that a data-bit change between the two prompts does not
-matter. ``eF`` is replaced by 0 when ``CROSS = DOT = 0``, and it is also 0
+``x = DOT >>> k``, ``y = CROSS >>> k`` and ``four_quadrant`` equal to
+the profile's ``fll_wide`` bit, both within -2^22 to 2^22 - 1.
+Its angle is ``eF``, the phase advance over one integration. With
+``fll_wide`` clear it is folded into half a cycle, so that a data-bit
+change between the two prompts does not matter, and the pull-in range is a
+quarter cycle per integration (250 Hz at 1 ms). With ``fll_wide`` set the
+angle covers the whole cycle and the pull-in range doubles (500 Hz at
+1 ms), but a data-bit change between the two prompts gives an error of half
+a cycle. The wide setting is meant for pull-in from an acquisition
+estimate, whose error can reach half a 500 Hz bin, and the folded one for
+tracking. ``eF`` is replaced by 0 when ``CROSS = DOT = 0``, and it is also 0
 (not measured) unless the stored prompt is valid and the period index
 advanced by exactly ``int_periods`` since the last dump (see `Period
-index and continuity`_). The pull-in range is a quarter cycle per
-integration, 250 Hz at 1 ms. The frequency gain ``KF`` is per cycle of
+index and continuity`_). The frequency gain ``KF`` is per cycle of
 ``eF``, so the integration time drops out of the FLL term.
 
 **Early minus late.** ``ME`` and ``ML`` are the CORDIC magnitudes of
@@ -410,6 +415,7 @@ Word  Bits    Field            Meaning
 4     14:12   cn0_window       log2 of the C/N0 window in full updates
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
+4     24      fll_wide         FLL angle over the whole cycle (pull-in)
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB

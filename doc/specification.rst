@@ -478,7 +478,22 @@ the engine's output register being held by the record writer, which keeps
 its ready low for at most four cycles at a time (interface document,
 "Record writer"), during which at most two more items arrive. An assertion
 checks that no item ever meets a full buffer, and ``tb_corr`` reports the
-deepest use, which is one entry in every test (``make test``).
+deepest use, which is one entry in every test (``make test``). The record
+writer's rate is shared with the acquisition engine through the record
+arbiter, but that engine sends one record per searched code and one at the
+end of a search, far apart, so the sharing takes at most one record slot
+from any burst of the correlator's items.
+
+Per-block progress
+~~~~~~~~~~~~~~~~~~
+
+Once the scheduler has taken a block, every visit of that block ends
+within ``(N + 1) * 80 + 48`` core cycles, where ``N`` is the number of
+channels visited for the block: 80 cycles a visit as budgeted, one visit
+for the preload and the loop engine's 48 cycles for the interlock of the
+last visit. This holds whatever commits, commands and record stalls do,
+as long as the ring and the code generator keep up. It is 5,248 cycles
+with 64 channels, within the 6,000 cycles of a block at 40.96 Msps.
 
 Records of a visit
 ~~~~~~~~~~~~~~~~~~

@@ -203,21 +203,359 @@ record_latency         64 dumps and 64 measurements in one block, last B
                        against 50 µs (R10)
 =====================  =======================================================
 
-Planned for the units still to come
+Top-level tests with hardware loops
 -----------------------------------
 
-These cases wait for the loop engine and the acquisition engine, and are
-listed so that they are not lost.
+These tests run channels in hardware loops, with the model's loop engine
+on, so every record is compared bit for bit and the model applies each loop
+command where the engine must. Where a channel tracks a satellite, every
+measurement after a settling time is checked against the front-end model's
+truth: carrier phase within 0.1 cycle (modulo half a cycle, the Costas
+ambiguity) and code phase within 0.15 chip. At the end such a channel must
+report PLL lock, code lock and a C/N0 within 3 dB of the signal's. Most
+tests run at 2.048 Msps with the front-end clock faster than the core
+clock, so four blocks make a millisecond. The profiles are computed from
+noise bandwidths by the rules of the loop engine specification
+("Profiles"), and the same computation is checked against that section's
+worked example. ``+loop_trace=C`` prints channel C's tracking errors.
 
-* Loop engine at the top level: a channel that follows the satellite in
-  software-loop mode by host commands for a while and then switches to
-  hardware loops, which must continue from its current rates and not from
-  its last commit (S3); a switch with a dump in flight; handover (R2) and
-  overflow during FLL pull-in (R5) through the correlator. The unit bench
-  covers the loop engine's side of each.
-* Acquisition engine: a capture across a lost word, which must abort and
-  refuse searches rather than join the two sides of the gap; the 100-trial
-  detection run (R9); the FFT bench at full load (R12).
+=====================  =======================================================
+Test                   Case
+=====================  =======================================================
+loop_latency_64        64 channels at 40.96 Msps dump on sample 0 of one
+                       block. The time from that sample at ``fe_clk_i`` to
+                       each channel's command at the correlator must be at
+                       most 35 µs, and the next block's measurement must
+                       carry the command's rates. Prints ``LOOP_LATENCY_US``.
+meas_latency_hw        64 hardware-loop channels latch on a block's first
+                       sample and dump in the same block, 1 µs write round
+                       trip, 60 % ready: last measurement B response within
+                       50 µs (R10). Prints ``MEAS_LATENCY_US``.
+pull_in                six satellites from up to 230 Hz and 0.4 chip off,
+                       Doppler drift, a receiver clock 0.8 ppm fast, FLL
+                       assistance: lock
+pull_in_edge           the same from 240 Hz either way, the worst residual of
+                       500 Hz acquisition bins, at the edge of the FLL's
+                       250 Hz pull-in range: lock
+hw_epoch_edge          tracked satellites at zero Doppler hold their code
+                       epochs on a block's last sample, its first, and
+                       between lanes, with measurement epochs there too;
+                       two channels run the third-order PLL
+hw_rate_epoch          a 255-chip code with two periods per integration, so
+                       each command applies in a block that holds a code
+                       epoch, and a measurement epoch in every block
+hw_handover            a locked channel handed to another PRN at another
+                       Doppler: cleared loop status until its first dump,
+                       then lock on the new satellite (R2)
+hw_fe_overflow         two crossing overflows during FLL pull-in, invalid
+                       dumps through the short path, lock (R5)
+hw_data_bit            four and five periods per integration with boundaries
+                       one and two periods after the bit edges: lock, bit
+                       sync with its realigning command, data bits
+hw_mode_switch         software loops by host commands while the Doppler
+                       moves, then hardware loops with a dump in flight,
+                       starting from the current rates; back with a dump in
+                       flight; LOOP_MODE and CMD_ISSUE refusals, HW_LOOP status
+bit_sync               at every dump after sync the reported bit position is
+                       the edge exactly when the truth has a bit edge there,
+                       and the data bits equal the transmitted ones (or all
+                       their complements)
+loss_of_lock           signal removed: both lock flags clear and C/N0 falls
+                       below 35 dB-Hz within 300 ms, the other channel holds
+jitter_short           the jitter setup for 0.2 s after settling, lock and
+                       bit-exactness only
+=====================  =======================================================
+
+Jitter
+------
+
+``make jitter`` runs the test ``jitter`` outside CI: eight satellites at
+45 dB-Hz without data bits, a 15 Hz second-order PLL and a 1 Hz first-order
+DLL with the early and late taps half a chip apart, 2 s to settle and 8 s
+measured. Errors against the truth are taken every millisecond from the
+measurement records, each channel's mean is removed, and the standard
+deviation is compared with thermal-noise theory (Kaplan and Hegarty,
+"Understanding GPS: Principles and Applications", 2nd edition, section 5.6):
+
+* PLL: ``sigma^2 = Bn / (C/N0) * (1 + 1 / (2 T C/N0))`` rad², 0.02195 rad
+  (1.258°) for ``Bn = 15`` Hz and ``T = 1`` ms
+* DLL: ``sigma^2 = Bn D / (2 C/N0) * (1 + 2 / (T C/N0 (2 - D)))`` chip²,
+  0.002870 chip for ``Bn = 1`` Hz and ``D = 0.5`` chip
+
+Each figure must lie within 20 % of theory. Its statistical error comes from
+the spread of variances over batches of 0.25 s (PLL) and 2 s (DLL), and
+must be below 7 %. The test prints both figures with their ratio to theory
+and that error.
+
+=================  ====================  ====================  =====  ===========
+Figure             Measured              Theory                Ratio  Stat. error
+=================  ====================  ====================  =====  ===========
+PLL phase jitter   0.02399 rad (1.37°)   0.02195 rad (1.26°)   1.093  1.6 %
+DLL code jitter    0.003194 chip         0.002870 chip         1.113  3.6 %
+=================  ====================  ====================  =====  ===========
+
+Both figures were measured by ``make jitter`` (64,000 samples each, about
+16 minutes on a loaded machine). The 40.96 Msps latency tests measure a
+worst command time of 21.89 µs after the epoch sample (channel 63,
+``loop_latency_64``) and a last measurement B response 22.95 µs after it
+(``meas_latency_hw``), both in ``make test``.
+
+Top-level acquisition tests
+---------------------------
+
+Every search is checked bit for bit. The testbench keeps each sample that
+the front-end model presented from sample ``512 B`` on, writes those
+samples and the search settings to a file, and runs
+``dv/acq/acq_expect.py`` on it, which chains the stages of the NumPy model
+(``acq_model.py``) with the engine's settings and prints each code's peak
+count, overflow flag, noise floor and four peaks. The test compares them
+with the result registers and with the result events, and checks the
+search-ended event and ACQ_STATUS. Code table entries are C/A codes from
+the two LFSRs, which the script generates by the specification's LFSR
+rules. A satellite that the test places must also be found within one lag
+and one bin of the truth, where the truth lag is the code epoch's point in
+the snapshot. Without enabled channels the front end runs at 240 MHz
+(a word every 16 core cycles) while the signal stays that of 40.96 Msps.
+
+=====================  =======================================================
+Test                   Case
+=====================  =======================================================
+acq_search_small       three satellites, four codes (one absent), seven bins
+acq_cycles             the standard search (41 bins of 500 Hz, four blocks)
+                       at 40.96 Msps, timed from the last snapshot sample to
+                       the rise of ``irq_o[1]``, and SEARCH_CYCLES against
+                       START to ``irq_o[1]``. CI searches four codes and
+                       holds them to four 32nds of 30 ms, ``make acq``
+                       searches all 32 against 30 ms
+acq_capture_lost       a capture across words dropped by the crossing (core
+                       clock stopped) aborts with its event and refuses
+                       START, a late ARM is refused with its event, CANCEL
+                       ends a capture without one, and a new capture is then
+                       searched
+acq_capture_busy       blocks lost to busy ring slots (STOP held) inside the
+                       capture window. A capture that completes must match
+                       the model on the samples fed, one that aborts must
+                       report the word that ended it
+acq_busy               START refused without a snapshot, while a capture is
+                       armed, with bins 0 or 65, codes 0 or 33, SEGMENT or a
+                       zero rate, and during a search. ARM refused with
+                       ``D`` zero and during a search. The search that runs
+                       meanwhile must still match
+acq_abort              ABORT together with START after the first code. The
+                       finished codes keep their results and events, the
+                       others are not marked, and the next search runs whole
+acq_no_signal          noise alone, no peak at 6 times the floor or above
+acq_doppler_edges      satellites at -10 and +10 kHz and 210 to 230 Hz inside
+acq_phase_edges        code epochs on point 0, on point 2,047 and halfway
+                       between them, where the peak straddles the wrap. No
+                       two reported peaks may be neighbours
+acq_detect             seeded trials at 40 dB-Hz, each searching its true
+                       code and two others over the standard 41 bins and four
+                       blocks. CI runs three trials, ``make acq`` runs 100
+                       (R9) in five runs of 20, prints every miss and needs
+                       95
+acq_throughput         64 channels at 40.96 Msps with every record checked
+                       while a capture and a search run, no block lost. CI
+                       searches two codes, ``make acq`` searches 32, which
+                       keeps the search running for more than 20 ms of
+                       signal
+acq_index_wide         a capture and search past sample 2^24 (block 32,768),
+                       reached with the front end at 960 MHz. It runs only
+                       in ``make acq`` because the run-up takes minutes
+acq_fe_restart         a capture armed after a front-end reset, on the
+                       restarted sample index
+=====================  =======================================================
+
+The long runs gave these figures (seed 1). The search time runs from the
+last snapshot sample at the front-end port to the rise of ``irq_o[1]``.
+
+==================================  ========================================  ==========  ======================
+Figure                              Result                                    Target      Measured by
+==================================  ========================================  ==========  ======================
+standard search time, 32 codes      10,820,163 core cycles, 22.54 ms          30 ms       ``make acq``
+                                    at 480 MHz                                            (acq_cycles)
+blocks lost, 64 channels            none in 2,174 blocks, 1,808 of them       none in     ``make acq``
+                                    (22.6 ms) during a 32-code search         20 ms       (acq_throughput)
+detection at 40 dB-Hz               94 of 100 (missed), every search          95 of 100   ``make acq``
+                                    bit-exact                                             (acq_detect)
+==================================  ========================================  ==========  ======================
+
+The detection figure misses its target. Every one of the 100 searches
+matched the NumPy model bit for bit, so the misses belong to the chain and
+its search grid rather than to the RTL, as the acquisition document's loss
+and detection study expects (96.5 % over 1,000 model trials, which reaches
+95 of 100 only about 86 % of the time). The misses were trials 1, 22, 23,
+47, 48 and 97, each with a top peak 4.3 to 6.2 times the floor at another
+cell. The 100 trials ran in six processes (75 in three runs that stopped at
+sample 2^24, where captures were refused as late, the case that
+``acq_index_wide`` repeats, and the
+other 25 in three runs of 9, 9 and 7), so their noise differs from a run of
+the current ``make acq``, which uses five runs of 20.
+
+Planned
+-------
+
+These cases are not written yet, and are listed so that they are not
+lost: memory codes in a standard search; the segment search at the top
+level; handover from a search result to channels in hardware loops; the
+snapshot dump, once it is built.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``formal/*.sby`` and prints PASS
+or FAIL per file. It is kept out of CI for now. Each proof takes the RTL of
+its units at the smallest configuration that keeps their behaviour, and a
+harness around it states the rules of the neighbouring units as
+assumptions. Properties are one-expression assertions over monitor
+counters in the harness. A bounded task states its depth in clock cycles,
+and a task that does not finish fails. The same properties run in Verilator
+as concurrent SVA from ``dv/sva``, which ``tb_top`` binds into
+``mgb_ingest`` and ``mgb_correlator``.
+
+==============  ============================  ==============================================
+Proof           Design under proof            Abstractions and assumptions
+==============  ============================  ==============================================
+mgb_cdc_fifo    ``mgb_cdc_fifo`` at depth 4   Clocks and raw resets are free. The data is the
+                with its synchronizers        writer's sequence number modulo 8.
+mgb_ingest      ``mgb_ingest`` with the       Both domains run on one clock, because the
+                crossing at depth 4 and the   crossing has its own proof. A stand-in for the
+                event queue                   timebase counts accepted samples and may skip up
+                                              to 255 indices at each, so a short trace can
+                                              fill a block. The ring RAM returns free data,
+                                              because ring writes are checked on the word
+                                              stream instead. The correlator side is free,
+                                              except that it releases only slots it holds.
+mgb_correlator  ``mgb_correlator`` with two   The context, configuration, command and target
+                channels and two commit       RAMs return free data, so the proof holds for
+                entries                       any channel state. Host requests are free and
+                                              hold until taken. Blocks come in index order,
+                                              from 0 after a restart marker, and a ready
+                                              block only in its own released slot (the
+                                              mgb_ingest proof shows both). The ring answers
+                                              one cycle after each read. A code generator
+                                              model gives 64 groups per load in load order
+                                              and stores the context after the last. A
+                                              loop-engine model answers each hardware-loop
+                                              dump that leaves the item buffer with one
+                                              command within 48 cycles. For the progress
+                                              task the ring never refuses two reads in a row,
+                                              the code generator never stalls two cycles in a
+                                              row, the item output is held at most four
+                                              cycles at a time, and STOP is low.
+==============  ============================  ==============================================
+
+================================================  ==============  ============================
+Property                                          Proof           SVA (``dv/sva``)
+================================================  ==============  ============================
+Every word the reader takes is the next one the   mgb_cdc_fifo    none, ``tb_crossing``
+writer stored since both last started                             checks it
+A ready block had all 64 of its words written     mgb_ingest      ``ready_complete_a``
+into its own slot, and no other word went there
+before the correlator took it
+Block events are consecutive and start from 0     mgb_ingest      ``event_order_a``,
+after a restart marker, so no block is reported                   ``event_restart_a``
+twice or passed over
+Nothing is written for a block once it has been   mgb_ingest      ``write_unreported_a``
+reported, and a block with words in the ring
+gets its event
+A ready block comes in its own slot, which the    mgb_ingest      ``ready_slot_free_a``,
+correlator has released, and a slot the                           ``write_free_slot_a``
+correlator holds is never written
+No channel is visited twice in a block, and       mgb_correlator  ``visit_once_a``,
+channels come in ascending order                                  ``visit_order_a``
+A channel enabled from the block's start up to    mgb_correlator  ``visit_every_a``,
+its turn is visited, and a restart marker has                     ``visit_block_a``
+no visits
+Each streaming visit of a ready block reads the   mgb_correlator  ``read_owed_a``,
+64 words of the block's slot once each, in                        ``read_address_a``
+order, and a lost block's visits read nothing
+A slot is released once, after the last read of   mgb_correlator  ``release_held_a``
+its block
+The scheduler is ready for the next block, and    mgb_correlator  ``scheduler_bound_a``,
+every visit of a block has completed, within      (progress)      ``block_bound_a``
+the progress bound of taking the block
+================================================  ==============  ============================
+
+The progress bound is the visit budget of 80 cycles for every channel and
+once more for the scheduler's own steps, plus one loop-engine answer of 48
+cycles that the interlock may wait for: (N + 1) × 80 + 48 cycles for N
+channels, which is 288 cycles with two channels and 5,248 with 64. The SVA
+pauses its count while STOP is set.
+
+Results of the last ``make formal`` tasks, each run on its own on a shared
+machine of eight cores (times are wall clock, loads of 10 to 17):
+
+==============  ============  ================  =======  ===============================
+Proof           Task          Engine            Depth    Result
+==============  ============  ================  =======  ===============================
+mgb_cdc_fifo    prove         abc pdr           none     pass in 90 s (239 s before the
+                                                         data was narrowed to 3 bits)
+mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 1 s
+mgb_cdc_fifo    cover         smtbmc yices      80       pass in 77 s
+mgb_ingest      bmc           smtbmc bitwuzla   40       pass in 128 s
+mgb_ingest      cover         smtbmc bitwuzla   40       pass in 86 s, lost block reached
+                                                         at step 34
+mgb_ingest      prove         abc pdr           none     stopped unfinished after 27
+                                                         minutes: ABC reported the
+                                                         crossing's own five assertions
+                                                         and block 0 after a restart
+                                                         marker proved, not the other
+                                                         harness properties
+mgb_correlator  visits_bmc    smtbmc bitwuzla   40       pass in 841 s
+mgb_correlator  cover         smtbmc bitwuzla   40       pass in 105 s: a read at step
+                                                         23, both channels in one block
+                                                         at 29, the next block at 32
+mgb_correlator  visits        abc pdr           none     time-out after 45 minutes: ABC
+                                                         reported the four visit-order
+                                                         properties proved, not the read
+                                                         and release properties
+mgb_correlator  progress      abc pdr           none     time-out after 45 minutes, the
+                                                         progress bound not proved
+==============  ============  ================  =======  ===============================
+
+So ``make formal`` fails today on mgb_ingest and mgb_correlator. The
+crossing file takes about 90 s in all, since its tasks run in parallel.
+Within 40 cycles a block is reported lost but none can be reported ready,
+because a ready block needs at least 128 accepted samples, and a channel's
+second visit needs its first visit to finish (about 100 cycles). The
+bounded tasks therefore cover the first block's words and the first visits'
+reads only. Everything past that rests on the unbounded tasks, which have
+not finished, and on the SVA in simulation. The progress bound cannot be
+reached by any bounded task, and it is checked only by the SVA.
+
+The ingest properties pause after a front-end restart, until the next core
+reset, because block indices then repeat. One case there is open: the event
+queue folds a restart marker that arrives while the previous marker is still
+queued into that marker, and drops the lost blocks queued between them, so
+those blocks get no block-lost event. The specification does not state this.
+
+In simulation the SVA ran in the ``tb_top`` tests ``conservation_long``
+(327 blocks) and ``full_load_64`` (228 blocks, 64 channels) with no
+failure (``make run-tb_top TESTS="conservation_long full_load_64"``).
+
+Each property group below was checked against a deliberate fault, applied
+to a copy of the tree and run with the task named:
+
+=======================================  ==================  ===========  ============================
+Fault (one line, in a copy)              Task                Found at     Property that failed
+=======================================  ==================  ===========  ============================
+``mgb_ingest``: a block is pushed ready  mgb_ingest bmc      step 36      the ready block's own slot,
+without ``fill_good_q``                                                   and the 64 words in a run
+                                                                          without the slot property
+``mgb_ingest``: words written without    mgb_ingest bmc      step 35      nothing written once
+``fill_good_q``                                                           reported
+``mgb_ingest_events``: head block        mgb_ingest bmc      step 37      consecutive events
+advanced by two
+``mgb_corr_join``: ring address one      mgb_correlator      step 20      read address
+group ahead                              visits_bmc
+``mgb_corr_join``: reads for lost        mgb_correlator      step 20      reads owed, read address
+blocks                                   visits_bmc
+=======================================  ==================  ===========  ============================
+
+The visit-order, release and progress properties and the held-slot write
+were not shown to fail, because their faults need traces longer than the
+bounded tasks reach.
 
 Mutants
 -------
@@ -226,8 +564,13 @@ Mutants
 half from control lines, and applies the first operator of a fixed list
 that fits. The table ``dv/mutants/mutants.tsv`` gives each row's old text,
 new text and the test that must catch it, and ``make mutants`` runs them
-on copies of the tree. The tracking path holds 20 of the 30 rows; the loop
-engine and the acquisition engine will add five each. Two rows first
+on copies of the tree. The tracking path holds 20 of the 30 rows and the
+loop engine five (rows 21 to 25, all killed by ``tb_loop``); the
+acquisition engine's five are not drawn yet. Row 5 left the table when the
+find-first-set function moved into the package and its line was gone, and
+row 26 was drawn for the correlator in its place. Row 26, the reset value
+of a flop that is written before its only read, survived and is waived.
+Two rows first
 survived with the test drawn for their unit, a slot release on a dropped
 word (row 12) and the epoch compare of the timebase (row 15), and now name
 the tests that kill them. Row 10 is waived: it fell on the bookkeeping of

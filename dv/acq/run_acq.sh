@@ -7,18 +7,21 @@ jobs=${3:-3}
 seed=${4:-1}
 here=$(cd "$(dirname "$0")" && pwd)
 trials=100
-chunks=4
+chunks=5
 mkdir -p "$logdir"
 
 # one line per run: name, then plusargs
 runs="$logdir/runs.lst"
 {
+  per=$(((trials + chunks - 1) / chunks))
+  for ((c = 0; c < chunks; c++)); do
+    first=$((c * per))
+    count=$((trials - first < per ? trials - first : per))
+    echo "acq_detect_$c +test=acq_detect +acq_first=$first +acq_trials=$count +acq_needed=0 +acq_seed=$seed"
+  done
   echo "acq_cycles_32 +test=acq_cycles +acq_codes=32"
   echo "acq_throughput_32 +test=acq_throughput +acq_codes=32"
-  per=$((trials / chunks))
-  for ((c = 0; c < chunks; c++)); do
-    echo "acq_detect_$c +test=acq_detect +acq_first=$((c * per)) +acq_trials=$per +acq_needed=0 +acq_seed=$seed"
-  done
+  echo "acq_index_wide +test=acq_index_wide"
 } > "$runs"
 
 run_one() {
@@ -26,8 +29,12 @@ run_one() {
   shift
   local test
   test=$(sed -n 's/^+test=//p' <<< "$(printf '%s\n' "$@")")
-  "$binary" "$@" +verilator+rand+reset+2 +verilator+seed+"$seed" +acq_script="$here/acq_expect.py" \
-    +acq_dir="$logdir" > "$logdir/$name.log" 2>&1
+  # runs of one test get their own folder and seed, because the model
+  # files are named by test and seed
+  local run_seed=$((seed * 1000 + $(printf '%s' "$name" | cksum | cut -d ' ' -f 1) % 1000))
+  mkdir -p "$logdir/$name"
+  "$binary" "$@" +verilator+rand+reset+2 +verilator+seed+"$run_seed" +acq_script="$here/acq_expect.py" \
+    +acq_dir="$logdir/$name" > "$logdir/$name.log" 2>&1
   if [ $? -eq 0 ] && grep -q "^PASS $test\$" "$logdir/$name.log"; then
     echo "PASS $name"
   else

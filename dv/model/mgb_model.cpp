@@ -510,8 +510,12 @@ void Model::apply_commit(Channel &ch, int index, const Commit &request, uint64_t
 void Model::visit(int index, uint64_t block, bool lost, const BlockTag &tag) {
   Channel &ch = chans_[index];
 
-  // loop-mode change reported for this block
+  // loop-mode change reported for this block. A host command pending from
+  // before the change still applies at this visit if it is due.
+  const int generation_before_mode = ch.generation;
+  bool mode_changed = false;
   if (ch.mode_pending && block >= ch.mode_block) {
+    mode_changed = true;
     if (block > ch.mode_block) warn("loop_mode_at: effective block was skipped");
     ch.mode_pending = false;
     ch.cfg.loop_mode = ch.mode_hw ? 1 : 0;
@@ -520,15 +524,18 @@ void Model::visit(int index, uint64_t block, bool lost, const BlockTag &tag) {
     if (ch.mode_hw) loop_init(index, block);
   }
 
-  // loop engine command from the last dump
-  apply_loop_command(ch, index, block);
+  // loop engine command from the last dump; it was written into the pending
+  // slot before this visit, so a mode change of this visit does not make it stale
+  apply_loop_command(ch, index, block, mode_changed ? generation_before_mode : ch.generation);
 
   // pending host command
   if (ch.has_command) {
     Command &cmd = ch.command;
     bool apply = false;
     bool late = false;
-    if (cmd.generation != ch.generation) {
+    const bool current = cmd.generation == ch.generation ||
+                         (mode_changed && cmd.generation == generation_before_mode);
+    if (!current) {
       emit_event(kEvCommandStale, index, 0, ch.generation, block, 0, index);
       ch.has_command = false;
     } else if (cmd.forced) {
@@ -860,7 +867,8 @@ void Model::settle_loop_commands(uint64_t block) {
     Channel &ch = chans_[entry.first];
     const LoopCommand &cmd = entry.second;
     if (cmd.generation != ch.generation) {
-      if (options_[kOptLoopStaleEvent]) {
+      // A command without rates (the answer to a truncated dump) goes unreported
+      if (cmd.has_command && options_[kOptLoopStaleEvent]) {
         emit_event(kEvCommandStale, entry.first, 0, ch.generation, block, 0, -1);
       }
       continue;
@@ -872,10 +880,10 @@ void Model::settle_loop_commands(uint64_t block) {
   loop_returns_.clear();
 }
 
-void Model::apply_loop_command(Channel &ch, int index, uint64_t block) {
+void Model::apply_loop_command(Channel &ch, int index, uint64_t block, int generation) {
   if (!ch.has_loop_command) return;
   ch.has_loop_command = false;
-  if (ch.loop_command.generation != ch.generation) {
+  if (ch.loop_command.generation != generation) {
     if (options_[kOptLoopStaleEvent]) {
       emit_event(kEvCommandStale, index, 0, ch.generation, block, 0, index);
     }

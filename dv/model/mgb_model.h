@@ -290,7 +290,7 @@ class Model {
   void loop_item(int channel, int kind, Record &record);
   void loop_init(int channel, uint64_t block);
   void settle_loop_commands(uint64_t block);
-  void apply_loop_command(Channel &ch, int index, uint64_t block);
+  void apply_loop_command(Channel &ch, int index, uint64_t block, int generation);
   void warn(const std::string &text);
 
   Signal signals_[kSignals];

@@ -174,6 +174,7 @@ LoopProfile decode_profile(const uint32_t w[kProfileWords]) {
   p.cn0_window = int((w[4] >> 12) & 7);
   p.lock_shift = int((w[4] >> 15) & 7);
   p.lock_fraction = int((w[4] >> 18) & 63);
+  p.fll_wide = ((w[4] >> 24) & 1) != 0;
   p.t_offset = int(int16_t(uint16_t(w[5] & 0xffff)));
   p.cn0_threshold = int((w[5] >> 16) & 0xff);
   p.cn0_hysteresis = int((w[5] >> 24) & 15);
@@ -258,7 +259,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, 0, 0), 0);
   const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
   const int k = std::max(0, bit_length(both) - 22);
-  int ef = (cross == 0 && dot == 0) ? 0 : cordic(dot >> k, cross >> k, false).angle;
+  int ef = (cross == 0 && dot == 0) ? 0 : cordic(dot >> k, cross >> k, p.fll_wide).angle;
   if (!(s.prompt_valid && continuous)) ef = 0;
   const int64_t me = cordic(ie, qe, false).magnitude;
   const int64_t ml = cordic(il, ql, false).magnitude;

@@ -111,6 +111,7 @@ struct LoopProfile {
   int64_t am;
   int as;
   int tap_shift, bit_period, sync_threshold, cn0_window, lock_shift, lock_fraction;
+  bool fll_wide = false;
   int t_offset, cn0_threshold, cn0_hysteresis;
 };
 

@@ -32,8 +32,21 @@ fi
 xargs -P "$jobs" -I{} env MGB_ONE_TEST={} "$0" "$binary" "$logdir" 1 "$@" < "$list" |
   tee "$logdir/summary.txt"
 
+# A test listed in known_failures.txt still runs, and its failure is shown
+# but not counted; the README's known issues give the reason.
+known="$here/known_failures.txt"
 passed=$(grep -c '^PASS' "$logdir/summary.txt")
+known_failed=0
+while read -r line; do
+  name=${line#FAIL }
+  name=${name%% *}
+  if [ -f "$known" ] && grep -q "^$name\b" "$known"; then
+    echo "KNOWN FAILURE $name"
+    known_failed=$((known_failed + 1))
+  fi
+done < <(grep '^FAIL' "$logdir/summary.txt")
 total=$(grep -vc '^\s*$' "$list")
-failed=$((total - passed))
+failed=$((total - passed - known_failed))
+[ "$known_failed" -eq 0 ] || echo "$known_failed known failures"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

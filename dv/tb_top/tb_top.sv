@@ -31,13 +31,17 @@ module tb_top;
 
   // Resets fall just after time zero. From random initial state a flop
   // behind a reset synchronizer that already reads reset sees no edge and
-  // is cleared only at the first clock edge, so assertions start after it.
+  // is cleared only at the first clock edge, so assertions start after a
+  // few edges of both clocks, when every sampled history holds reset.
   initial begin
     $assertoff;
     #(0.1);
     rst_n = 1'b0;
     fe_rst_n = 1'b0;
-    repeat (2) @(posedge clk);
+    fork
+      repeat (3) @(posedge clk);
+      repeat (3) @(posedge fe_clk);
+    join
     #(0.1);
     $asserton;
   end
@@ -215,6 +219,7 @@ module tb_top;
   `include "tb_top_tests_record.svh"
   `include "tb_top_tests_host.svh"
   `include "tb_top_tests_acq.svh"
+  `include "tb_top_tests_loop.svh"
   `include "tb_top_run.svh"
 
   // ---------------------------------------------------------------- test selection
@@ -235,7 +240,8 @@ module tb_top;
       collect_b_times();
       service_loop();
     join_none
-    run_test(test_name);
+    if (is_loop_test(test_name)) run_loop_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

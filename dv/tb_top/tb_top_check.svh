@@ -151,6 +151,7 @@ task automatic step_block(longint unsigned block);
   string text;
   post_requests(block);
   post_host_commands(block);
+  post_loop_modes(block);
   blk = '0;
   blk.block = 55'(block);
   if (lost_set.exists(key) || lost_required(model_epoch, block)) begin

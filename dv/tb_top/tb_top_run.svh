@@ -39,6 +39,9 @@ task automatic run_test(string name);
     "acq_phase_edges": test_acq_phase_edges();
     "acq_detect": test_acq_detect();
     "acq_throughput": test_acq_throughput();
+    "acq_capture_busy": test_acq_capture_busy();
+    "acq_index_wide": test_acq_index_wide();
+    "acq_fe_restart": test_acq_fe_restart();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
