@@ -58,6 +58,7 @@ module mgb_acq_capture
 
   state_e state_q;
   cfg_t cfg_q;
+  logic [BlockIndexWidth-1:0] start_block;
   logic [WordIndexWidth-1:0] start_word;
 
   // Arriving word
@@ -109,7 +110,10 @@ module mgb_acq_capture
   logic check_low_above_q;
   logic check_past;
 
-  assign start_word = {cfg_q.block, 6'd0};
+  // A word checked in the cycle of an ARM is judged by the armed block, so
+  // the start block follows the register until the capture leaves idle.
+  assign start_block = (state_q == StateIdle) ? cfg_i.block : cfg_q.block;
+  assign start_word = {start_block, 6'd0};
   assign expected_high = low_wrap_q ? high_next_q : high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,8 +197,9 @@ module mgb_acq_capture
   assign end_complete = (state_q == StateRunning) && point_done &&
       (point_q == SnapshotPointWidth'(SnapshotPoints - 1));
   assign end_cancel = (state_q != StateIdle) && (cancel_i || fe_restart_i);
-  assign fifo_push = (start_capture || (state_q == StateRunning)) && check_valid_q &&
-      check_follows_q && fifo_ready && !end_cancel;
+  // The start word is taken even after a gap, which lies before the snapshot
+  assign fifo_push = (start_capture || ((state_q == StateRunning) && check_follows_q)) &&
+      check_valid_q && fifo_ready && !end_cancel;
   assign fifo_flush = (state_q == StateIdle) || end_gap || end_overrun || end_complete ||
       end_cancel;
 
@@ -429,6 +434,12 @@ module mgb_acq_capture
       {end_complete, end_late, end_gap, end_overrun}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_pop |-> fifo_valid);
+  // The split checks agree with full-width compares against the armed block
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == StateArmed) && check_valid_q |->
+      (check_start_q == (check_word_q.index == start_word)) &&
+      (check_past == (check_word_q.index > start_word)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_capture && !end_cancel |-> fifo_push);
 `endif
 
 endmodule

@@ -135,9 +135,11 @@ in `doc/test_plan.rst`. The acquisition figures come from runs of the
   at 45 dB-Hz and 10 Hz Doppler) and `hw_data_bit` (with 4- and 5-period
   integrations that start off the bit edge, realignment cannot move the
   boundaries, and the C/N0 estimate reads 33 to 40 dB-Hz at 50 dB-Hz).
-- The acquisition capture refuses as late a capture armed for block
-  32,768 or later (`acq_index_wide`, in `make acq`) and a capture armed
-  after a front-end reset (`acq_fe_restart`).
+- Two capture faults were fixed after the top-level runs above: an ARM in
+  the cycle that a word was checked could refuse the capture as late, and
+  a start word right after a gap was dropped, so the snapshot began one
+  word late and reported complete. Only a bench outside the repository
+  shows them, and no top-level test reproduces either timing.
 - The acquisition engine's snapshot dump to a host buffer is not built;
   the tests take the snapshot's samples from the front-end model instead.
   The segment search has been checked bit for bit against the NumPy model
