@@ -112,14 +112,17 @@ OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`), and Python 3 with NumPy.
 | Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes) |
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
-| Synthesis, full size, slow corner, before placement | 488,541 cells, 107,274 µm², 20 macros | | `make synth` |
-| Worst setup slack, `clk_i` at 2.083 ns | +88 ps | 0 or more | `make synth` |
-| Worst setup slack, `fe_clk_i` at 24.414 ns | +16,016 ps | 0 or more | `make synth` |
+| Synthesis, full size, slow corner, before placement | 489,037 cells, 107,282 µm², 20 macros | | `make synth` |
+| Worst setup slack, `clk_i` at 2.083 ns | +28 ps (acquisition code-spectrum read into its multiply; loop engine MAC operands +61 ps) | 0 or more | `make synth` |
+| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,765 ps | 0 or more | `make synth` |
 
 Every record of every test is compared bit for bit with the reference
 model, and every acquisition result with the NumPy model. The test plan is
 in `doc/test_plan.rst`. The acquisition figures come from runs of the
-`make acq` steps in parts; the target has not run end to end.
+`make acq` steps in parts; the target has not run end to end. The
+synthesis figures are for the design before the last capture fix (one
+2:1 select in front of the capture's index compares), which has not been
+synthesized.
 
 ## Known issues
 
@@ -152,7 +155,8 @@ in `doc/test_plan.rst`. The acquisition figures come from runs of the
   block, and the unbounded proofs time out after 45 minutes, so the target
   fails. The same properties run as assertions in the top-level tests.
 - `make pnr` has not been run. At about 489,000 cells the design must be
-  laid out unit by unit or at reduced sizes.
+  laid out unit by unit or at reduced sizes. The slack before placement is
+  thin (+28 ps), so layout will need the tightest paths pipelined further.
 - Coverage is not measured yet, and the acquisition engine's share of the
   mutants has not been drawn (26 rows now, two of them waived).
 - Found by reading and not tested: the commit-pending bit of CHAN_STATUS
