@@ -51,7 +51,21 @@ candidates() {
 next_id=$(( $(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1 ))
 
 all=$(mktemp)
-for f in "$@"; do candidates "$f"; done > "$all"
+# A line already in the table is not drawn again, so a later draw with the
+# same seed does not repeat an earlier one
+for f in "$@"; do candidates "$f"; done | awk -F'\t' -v table="$table" '
+  BEGIN {
+    while ((getline row < table) > 0) {
+      split(row, field, "\t")
+      drawn[field[3] "\t" field[5]] = 1
+    }
+  }
+  {
+    text = $3
+    sub(/^[[:space:]]+/, "", text)
+    if (!((($1 "\t" text)) in drawn)) print
+  }
+' > "$all"
 ctrl=$(mktemp)
 data=$(mktemp)
 grep -E "$control_re" "$all" > "$ctrl" || true
