@@ -187,9 +187,9 @@ Offset   Name               Type  Fields
                                   visit and produce no tracking record until
                                   cleared (the acquisition engine is not held)
 0x0008   STATUS             RO    [0] IDLE: stopped, no visit in progress, no
-                                  capture armed or running, no search running, no
-                                  acquisition event waiting, record queue empty
-                                  and no burst outstanding;
+                                  capture armed or running, no search or snapshot
+                                  dump running, no acquisition event waiting,
+                                  record queue empty and no burst outstanding;
                                   [1] FE_RUNNING: the crossing runs;
                                   [2] STOPPED: the correlator is halted by STOP
 0x000C   CHAN_ERROR_LO      W1C   channel error flags, channels 0 to 31
@@ -343,8 +343,9 @@ configuration word.
 Rings
 ~~~~~
 
-Ring ``r`` (0 dumps, 1 measurements, 2 events) has its registers at
-``0x0300 + 0x20*r``.
+Ring ``r`` (0 dumps, 1 measurements, 2 events, 3 snapshot) has its
+registers at ``0x0300 + 0x20*r``, so the snapshot ring's are at 0x0360 to
+0x037C.
 
 =======  =============  ====  ========================================================
 Offset   Name           Type  Fields
@@ -379,6 +380,13 @@ failed record, and for each ring the records offered equal the WRITE_INDEX
 advances plus DROPS plus the failed records. If a ring is enabled with
 WRITE_INDEX at or above SIZE (software made it smaller), it restarts at
 0. A sequence counter restarts at 0 when its ring is enabled.
+
+The snapshot ring follows every rule above, and it counts sequence numbers
+like the others, but its records are raw snapshot words with no header (see
+`Records`_). A dump offers 128 records, so a ring of at least 129 records
+(or a READ_INDEX that software keeps moving) takes a whole dump. Record
+``j`` of a dump is at ring index ``(W + j) mod SIZE``, where ``W`` is
+WRITE_INDEX at the DUMP.
 
 Signal table
 ~~~~~~~~~~~~
@@ -438,14 +446,22 @@ Offset   Name                Type  Fields
 0x0B00   CAPTURE_BLOCK_LO    RW    capture start block ``B``, low half
 0x0B04   CAPTURE_BLOCK_HI    RW    [22:0] high bits of ``B``
 0x0B08   CAPTURE_CFG         RW    [4:0] decimation ``D`` (1 to 31), [10:8] shift ``k``
-0x0B0C   CAPTURE_CTRL        WO    [0] ARM, [1] CANCEL; ARM gets SLVERR while a
+0x0B0C   CAPTURE_CTRL        WO    [0] ARM, [1] CANCEL, [2] DUMP; ARM gets SLVERR
+                                   while a capture is armed or running, while a
+                                   search is busy, while a dump runs, or with ``D``
+                                   zero; DUMP starts a snapshot dump and gets
+                                   SLVERR without a valid snapshot, while a
                                    capture is armed or running, while a search is
-                                   busy, or with ``D`` zero; CANCEL ends an armed or
-                                   running capture without an event and wins over
-                                   ARM in the same write
+                                   busy or while a dump runs; a write with both
+                                   ARM and DUMP gets SLVERR and starts neither;
+                                   CANCEL ends an armed or running capture without
+                                   an event and wins over ARM and DUMP in the same
+                                   write
 0x0B10   ACQ_STATUS          RO    [0] ARMED, [1] CAPTURING, [2] SNAPSHOT_VALID,
                                    [3] BUSY (search), [4] DONE (the last search
                                    ended normally), [5] ABORTED (it was aborted),
+                                   [6] DUMPING (from the DUMP until its
+                                   snapshot-dumped event is made),
                                    [10:8] capture outcome (see below),
                                    [21:16] codes finished by the current or last
                                    search
@@ -461,7 +477,8 @@ Offset   Name                Type  Fields
 0x0B34   WINDOW_FRAC         RW    fraction of ``Q``, 2^-32 chip
 0x0B38   SEARCH_CTRL         WO    [0] START, [1] ABORT; START gets SLVERR while a
                                    search is busy, while a capture is armed or
-                                   running, without a valid snapshot, with bins or
+                                   running, while a dump runs, without a valid
+                                   snapshot, with bins or
                                    codes out of range or with a zero rate, and
                                    with SEGMENT set unless the segment rules below
                                    hold; ABORT wins over START in the same write
@@ -514,6 +531,13 @@ than one per eight core cycles. A new ARM clears SNAPSHOT_VALID. A search
 and a capture never run together, so the snapshot cannot change under a
 search. A front-end restart does not stop a running search.
 
+A DUMP copies the valid snapshot to the snapshot ring as 128 records and
+ends with a snapshot-dumped event (code 17) in the event ring. DUMPING is
+set from the DUMP until that event is made, and while it is set ARM, DUMP
+and START get SLVERR, so the snapshot cannot change under a dump. A
+front-end restart does not stop a dump, and a core reset ends it with no
+event. The dump itself is described in the acquisition document.
+
 Channel configuration
 ---------------------
 
@@ -546,6 +570,7 @@ Bit   Name             irq_o   Set when
 0     DUMP_RING        0       the dump ring's WRITE_INDEX advances
 1     MEAS_RING        0       the measurement ring's WRITE_INDEX advances
 2     EVENT_RING       0       the event ring's WRITE_INDEX advances
+3     SNAPSHOT_RING    0       the snapshot ring's WRITE_INDEX advances
 8     ACQ_DONE         1       an acquisition search ends, normally or aborted
                                (with its search-ended event)
 16    TIME_MARK        2       a time mark is captured
@@ -561,13 +586,30 @@ Bit   Name             irq_o   Set when
 Record writer
 -------------
 
-Records reach the writer from two producers through an arbiter. Port 0 is
-the loop engine, which passes on every record of the correlator, and port 1
-is the acquisition engine with its event records. The arbiter
-serves the ports round robin, one whole record at a time, starting after
-the port it served last. A port that holds a record valid thus waits for at
-most one record of the other port, and neither port can starve the other.
-The arbiter registers its output, which adds one cycle.
+Records reach the writer through an arbiter with three ports. Port 0 is
+the loop engine, which passes on every record of the correlator, port 1 is
+the acquisition engine with its event records, and port 2 is the
+acquisition engine's snapshot dump. The arbiter serves ports 0 and 1 round
+robin, one whole record at a time, starting after the port it served last.
+A port that holds a record valid thus waits for at most one record of the
+other port, and neither port can starve the other. Port 2 has the lowest
+priority and is granted only in a cycle in which neither port 0 nor port 1
+holds a valid record. Every record is one burst, so the snapshot port can
+only take a turn at a record boundary. The arbiter registers its output,
+which adds one cycle.
+
+The writer answers every snapshot record back to the acquisition engine,
+as written when its B response is OKAY and as not written when it is
+dropped, cancelled or failed. A snapshot record is unanswered from its
+grant at the arbiter until that answer, and the engine keeps at most 8
+unanswered. So at least 8 of the 16 outstanding bursts and 120 of the 128
+queue entries are always left for tracking records, and no more than 8
+snapshot records can stand ahead of them in the queue. With 8 bursts in
+flight and the 1 µs write round trip, the writer still completes 8 records
+a microsecond, so the 128 records of one block take about 16 µs plus one
+round trip for the snapshot records ahead of them, well inside the 50 µs
+measurement-record target. The top-level test ``acq_dump_load`` measured
+24.08 µs at worst with 64 channels while dumps ran back to back.
 
 The writer takes a record with a valid/ready handshake into an input
 register. In the next cycle the record is accepted or dropped by the rules
@@ -603,7 +645,8 @@ beat 0 at the lowest address. Ring ``r``'s record ``j`` is at
 ``BASE + 64*j``. Each ring counts its records with a 32-bit sequence
 number, and a dropped record leaves a gap in it.
 
-Beat 0 is the header of every record:
+Records of the snapshot ring have no header and are described at the end
+of this section. In every other ring, beat 0 is the header of the record:
 
 =========  ============  ===========================================================
 Bits       Field         Meaning
@@ -730,12 +773,32 @@ Code  Event                  Block and detail
 15    capture refused, late  ``B``; detail the index of the first word past
                              word ``64 B``
 16    capture cancelled      ``B``; front-end flag set
+17    snapshot dumped        ``B``; detail [7:0] records written (B response
+                             OKAY, 0 to 128), [15:8] records not written
+                             (dropped, cancelled or failed)
 ====  =====================  ==================================================
 
 A search gives one result event per finished code, in code order, and then
 its search-ended event. The engine's ``done_o`` pulse, which sets
 ACQ_DONE, comes when the search-ended event is made, so the interrupt can
 come before that event reaches the event ring.
+
+The snapshot-dumped event is made only when every record of the dump has
+been answered by the writer, so when software finds it in the event ring,
+every written record of the dump is already in memory. The two counts in
+its detail always add up to 128.
+
+Snapshot records carry 64 bytes of the snapshot RAM and nothing else.
+Record ``j`` of a dump (0 to 127) holds snapshot words ``16j`` to
+``16j + 15``, with word ``16j + k`` at byte offset ``4k`` of the record,
+little endian. Word ``16j + k`` is thus bits ``32*(k mod 2) + 31`` to
+``32*(k mod 2)`` of beat ``k / 2`` (rounded down). The writer does not put
+a sequence number into these records, although the ring counts them like
+any other. A dump that does not wrap the ring therefore lays the snapshot
+down as an image of the snapshot RAM, in which point ``m`` is byte ``m``
+with its I code in the upper four bits (see the acquisition document).
+For example, point 4,100 is byte 4 of record 64, the low byte of word
+1,025.
 
 Ordering and shared resources
 -----------------------------

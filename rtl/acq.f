@@ -17,5 +17,6 @@ rtl/acq/mgb_acq_product.sv
 rtl/acq/mgb_acq_sums.sv
 rtl/acq/mgb_acq_peaks.sv
 rtl/acq/mgb_acq_seq.sv
+rtl/acq/mgb_acq_dump.sv
 rtl/acq/mgb_acq_regs.sv
 rtl/acq/mgb_acq.sv

@@ -68,7 +68,7 @@ package mgb_pkg;
   localparam int unsigned MemAddrWidth = 40;
   localparam int unsigned MemDataWidth = 64;
   localparam int unsigned RingIndexWidth = 16;
-  localparam int unsigned NumRings = 3;
+  localparam int unsigned NumRings = 4;
 
   // Samples and words
   typedef logic [SampleCodeWidth-1:0] sample_code_t;
@@ -296,9 +296,10 @@ package mgb_pkg;
   } mgb_rec_type_e;
 
   typedef enum logic [1:0] {
-    RingDump  = 2'd0,
-    RingMeas  = 2'd1,
-    RingEvent = 2'd2
+    RingDump     = 2'd0,
+    RingMeas     = 2'd1,
+    RingEvent    = 2'd2,
+    RingSnapshot = 2'd3
   } mgb_ring_e;
 
   typedef enum logic [7:0] {
@@ -317,7 +318,8 @@ package mgb_pkg;
     EvAcqSearchEnd     = 8'd13,
     EvCaptureAborted   = 8'd14,
     EvCaptureLate      = 8'd15,
-    EvCaptureCancelled = 8'd16
+    EvCaptureCancelled = 8'd16,
+    EvSnapshotDumped   = 8'd17
   } mgb_event_e;
 
   // Dump flags
@@ -358,6 +360,12 @@ package mgb_pkg;
     mgb_ring_e   ring;
     mgb_record_t record;
   } mgb_rec_item_t;
+
+  // Answer of the record writer for snapshot records, counted per cycle
+  typedef struct packed {
+    logic       written;
+    logic [1:0] failed;
+  } mgb_rec_answer_t;
 
   // Loop engine profiles, eight words each as the host wrote them
   localparam int unsigned NumProfiles = 8;
@@ -650,6 +658,7 @@ package mgb_pkg;
   localparam int unsigned IrqDumpRing = 0;
   localparam int unsigned IrqMeasRing = 1;
   localparam int unsigned IrqEventRing = 2;
+  localparam int unsigned IrqSnapshotRing = 3;
   localparam int unsigned IrqAcqDone = 8;
   localparam int unsigned IrqTimeMark = 16;
   localparam int unsigned IrqFifoDrop = 24;

@@ -16,6 +16,8 @@
 // memory's acquisition port, where tracking keeps priority. Its registers
 // are the host's window at 0x0B00, its events enter the record arbiter on
 // port 1, its end-of-search pulse sets ACQ_DONE, and it counts towards IDLE.
+// Snapshot dump records enter on port 2, which the arbiter serves only when
+// ports 0 and 1 hold nothing, and the writer answers each of them back.
 module mgb_top
   import mgb_pkg::*;
 #(
@@ -78,9 +80,10 @@ module mgb_top
   localparam int unsigned NumChannels = Cfg.NumChannels;
   localparam int unsigned NumCommits = Cfg.NumCommits;
   localparam int unsigned NumSignals = Cfg.NumSignals;
-  localparam int unsigned RecordPorts = 2;
+  localparam int unsigned RecordPorts = 3;
   localparam int unsigned LoopRecordPort = 0;
   localparam int unsigned AcqRecordPort = 1;
+  localparam int unsigned DumpRecordPort = 2;
   localparam int unsigned BurstCountWidth = $clog2(Cfg.MaxBursts + 1) + 1;
 
   // Resets, released synchronously. The ingest and the timebase synchronize
@@ -287,6 +290,9 @@ module mgb_top
   mgb_acq_reg_rsp_t                         acq_reg_rsp;
   logic                                     acq_rec_valid;
   mgb_rec_item_t                            acq_rec;
+  logic                                     dump_rec_valid;
+  mgb_rec_item_t                            dump_rec;
+  mgb_rec_answer_t                          snapshot_answer;
   logic                                     acq_done;
   logic                                     acq_idle;
 
@@ -452,6 +458,10 @@ module mgb_top
       .rec_valid_o    (acq_rec_valid),
       .rec_ready_i    (arb_in_ready[AcqRecordPort]),
       .rec_o          (acq_rec),
+      .dump_valid_o   (dump_rec_valid),
+      .dump_ready_i   (arb_in_ready[DumpRecordPort]),
+      .dump_o         (dump_rec),
+      .dump_answer_i  (snapshot_answer),
       .done_o         (acq_done),
       .idle_o         (acq_idle)
   );
@@ -462,10 +472,13 @@ module mgb_top
   assign loop_rec_ready = arb_in_ready[LoopRecordPort];
   assign arb_in_valid[AcqRecordPort] = acq_rec_valid;
   assign arb_in_item[AcqRecordPort] = acq_rec;
+  assign arb_in_valid[DumpRecordPort] = dump_rec_valid;
+  assign arb_in_item[DumpRecordPort] = dump_rec;
 
   mgb_record_arb #(
-      .NumPorts(RecordPorts),
-      .item_t  (mgb_rec_item_t)
+      .NumPorts       (RecordPorts),
+      .LowPriorityLast(1'b1),
+      .item_t         (mgb_rec_item_t)
   ) u_record_arb (
       .clk_i      (clk_i),
       .rst_ni     (core_rst_n),
@@ -595,6 +608,7 @@ module mgb_top
       .ring_halt_o       (ring_halt),
       .record_drop_o     (record_drop),
       .queue_drop_o      (queue_drop),
+      .snapshot_answer_o (snapshot_answer),
       .idle_o            (rec_idle),
       .stop_i            (corr_stop),
       .axi_req_o         (axi_req),

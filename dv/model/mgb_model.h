@@ -25,7 +25,7 @@ constexpr int kCodeMemBits = 131072;
 constexpr int32_t kAccMax = (1 << 27) - 1;
 constexpr int32_t kAccMin = -(1 << 27);
 
-enum Ring { kRingDump = 0, kRingMeas = 1, kRingEvent = 2 };
+enum Ring { kRingDump = 0, kRingMeas = 1, kRingEvent = 2, kRingSnapshot = 3, kNumRings = 4 };
 enum BlockKind { kBlockReady = 0, kBlockLost = 1, kBlockRestart = 2 };
 
 enum EventCode {
@@ -310,7 +310,7 @@ class Model {
   Loop loop_;
   std::vector<std::pair<int, LoopCommand>> loop_returns_;
 
-  std::deque<Record> out_[3];
+  std::deque<Record> out_[kNumRings];
   int64_t step_ = 0;
   uint64_t next_block_ = 0;
   bool started_ = false;

@@ -229,6 +229,7 @@ module tb_regs;
     expected["MGB_RING_DUMP"] = RingDump;
     expected["MGB_RING_MEAS"] = RingMeas;
     expected["MGB_RING_EVENT"] = RingEvent;
+    expected["MGB_RING_SNAPSHOT"] = RingSnapshot;
     expected["MGB_RING_COUNT"] = NumRings;
     expected["MGB_REG_RING0"] = RegRingBase;
     expected["MGB_RING_STRIDE"] = RingStride;
@@ -319,6 +320,7 @@ module tb_regs;
     expected["MGB_IRQ_DUMP_RING"] = 1 << IrqDumpRing;
     expected["MGB_IRQ_MEAS_RING"] = 1 << IrqMeasRing;
     expected["MGB_IRQ_EVENT_RING"] = 1 << IrqEventRing;
+    expected["MGB_IRQ_SNAPSHOT_RING"] = 1 << IrqSnapshotRing;
     expected["MGB_IRQ_ACQ_DONE"] = 1 << IrqAcqDone;
     expected["MGB_IRQ_TIME_MARK"] = 1 << IrqTimeMark;
     expected["MGB_IRQ_FIFO_DROP"] = 1 << IrqFifoDrop;
@@ -418,10 +420,12 @@ module tb_regs;
     expected["MGB_EVENT_FE_RESTART"] = EvFrontEndRestart;
     expected["MGB_EVENT_EPOCH_OFF"] = EvEpochCancelled;
     expected["MGB_EVENT_LOOP_MODE"] = EvLoopMode;
+    expected["MGB_EVENT_SNAPSHOT_DUMPED"] = EvSnapshotDumped;
 
     // Function-like macros at the C file's sample arguments
     expected["MGB_REG_STAGE_CFG(7)"] = RegStageCfg + 7 * 4;
     expected["MGB_REG_RING(2,MGB_RING_SEQUENCE)"] = RegRingBase + 2 * RingStride + RingSequence;
+    expected["MGB_REG_RING(3,MGB_RING_DROPS)"] = RegRingBase + 3 * RingStride + RingDrops;
     expected["MGB_REG_SIGNAL(7,MGB_SIGNAL_LFSR2_RELOAD)"] = RegSignalBase + 7 * SignalStride +
         SigLfsr2Reload;
     expected["MGB_REG_CHAN_STATUS(63)"] = RegChanStatusBase + 63 * 4;
@@ -553,6 +557,8 @@ module tb_regs;
         document["MGB_ACQ_CAPTURE_CFG_REQUANT_SHIFT"];
     expected["MGB_ACQ_CAPTURE_CTRL_ARM"] = 64'd1 << CaptureArmBit;
     expected["MGB_ACQ_CAPTURE_CTRL_CANCEL"] = 64'd1 << CaptureCancelBit;
+    expected["MGB_ACQ_CAPTURE_CTRL_DUMP"] = 64'd1 << CaptureDumpBit;
+    expected["MGB_DUMP_RECORDS"] = DumpRecords;
     expected["MGB_ACQ_STATUS_OUTCOME_MASK"] = bits($bits(mgb_capture_outcome_e)) <<
         document["MGB_ACQ_STATUS_OUTCOME_SHIFT"];
     expected["MGB_ACQ_STATUS_CODES_FINISHED_MASK"] = bits(CodeCountWidth) <<
@@ -742,6 +748,9 @@ module tb_regs;
   logic queue_drop = 1'b0;
   logic rec_idle = 1'b0;
   logic [3:0] irq;
+  logic [NumRings-1:0] drops_cleared = '0;
+
+  always @(posedge clk) drops_cleared <= drops_cleared | ring_drops_clear;
 
   // The acquisition window answers every access with OKAY and the word offset it was given
   localparam logic [23:0] AcqAnswer = 24'hACC0_00;
@@ -897,6 +906,7 @@ module tb_regs;
     SrcDumpRing,
     SrcMeasRing,
     SrcEventRing,
+    SrcSnapshotRing,
     SrcRingHalted,
     SrcAcqDone
   } source_e;
@@ -916,6 +926,7 @@ module tb_regs;
       SrcDumpRing: ring_advance[RingDump] = 1'b1;
       SrcMeasRing: ring_advance[RingMeas] = 1'b1;
       SrcEventRing: ring_advance[RingEvent] = 1'b1;
+      SrcSnapshotRing: ring_advance[RingSnapshot] = 1'b1;
       SrcRingHalted: ring_halt[1] = 1'b1;
       SrcAcqDone: acq_done = 1'b1;
       default: ;
@@ -960,6 +971,21 @@ module tb_regs;
     tick(3);
     rst_n = 1'b1;
     tick(2);
+
+    // The snapshot ring's registers sit at 0x0360 and leave reset like ring 0's
+    for (int k = 0; k < 8; k++) begin
+      bit [31:0] ring0_value;
+      bit [31:0] snapshot_value;
+      mgb_axil_resp_e ring0_resp;
+      mgb_axil_resp_e snapshot_resp;
+      check(mgb_regs_ring(int'(hv("MGB_RING_SNAPSHOT")), 4 * k) == 'h0360 + 4 * k, $sformatf(
+            "snapshot ring register %0d at 0x%04h", k, mgb_regs_ring(int'(hv("MGB_RING_SNAPSHOT")), 4 * k)));
+      bfm.read(32'(mgb_regs_ring(0, 4 * k)), ring0_value, ring0_resp);
+      bfm.read(32'(mgb_regs_ring(int'(hv("MGB_RING_SNAPSHOT")), 4 * k)), snapshot_value, snapshot_resp);
+      check(snapshot_resp == AxilOkay && snapshot_resp == ring0_resp && snapshot_value == ring0_value,
+            $sformatf("snapshot ring register %0d after reset: 0x%08h %s, ring 0 0x%08h %s", k, snapshot_value,
+                      snapshot_resp.name(), ring0_value, ring0_resp.name()));
+    end
 
     // Identity and read-only registers
     read(hv("MGB_REG_ID"), hv("MGB_ID_VALUE"), "ID");
@@ -1309,6 +1335,65 @@ module tb_regs;
           "RING ENABLE");
     check(ring_cfg[2].enable && !ring_cfg[0].enable, "RING ENABLE");
 
+    // Snapshot ring: status, descriptor port, the rules of an enabled ring, DROPS clear
+    begin
+      int snapshot;
+      mgb_axil_resp_e resp;
+      snapshot = int'(hv("MGB_RING_SNAPSHOT"));
+      ring_status[snapshot] = '{
+          halted: 1'b1,
+          write_index: 16'h0081,
+          drops: 32'd128,
+          next_sequence: 32'h0000_0200
+      };
+      read(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_WRITE_INDEX"))), 32'h81, "snapshot WRITE_INDEX");
+      read(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_DROPS"))), 128, "snapshot DROPS");
+      read(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_SEQUENCE"))), 32'h200, "snapshot SEQUENCE");
+      read(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_CTRL"))), hv("MGB_RING_CTRL_HALTED"), "snapshot HALTED");
+      ring_status[snapshot] = '0;
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_BASE_LO"))), 32'h8765_4321, AxilOkay, "snapshot BASE_LO");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_BASE_HI"))), 32'h0000_01A5, AxilOkay, "snapshot BASE_HI");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_SIZE"))), 129, AxilOkay, "snapshot SIZE");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_READ_INDEX"))), 32'h0001_0077, AxilOkay,
+            "snapshot READ_INDEX");
+      check(ring_cfg[snapshot].base == 40'hA5_8765_4300 && ring_cfg[snapshot].size == 129 &&
+                ring_cfg[snapshot].read_index == 16'h77 && !ring_cfg[snapshot].enable,
+            $sformatf("snapshot ring descriptor base %010h size %0d read %0d enable %0d", ring_cfg[snapshot].base,
+                      ring_cfg[snapshot].size, ring_cfg[snapshot].read_index, ring_cfg[snapshot].enable));
+      check(ring_cfg[0].base != ring_cfg[snapshot].base, "snapshot ring descriptor shared with ring 0");
+      bfm.write(32'(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_READ_INDEX")))), 32'h12, 4'h3, resp);
+      check(resp == AxilSlvErr && ring_cfg[snapshot].read_index == 16'h77, "snapshot READ_INDEX partial strobes");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_CTRL"))), hv("MGB_RING_CTRL_ENABLE"), AxilOkay,
+            "snapshot ENABLE");
+      check(ring_cfg[snapshot].enable, "snapshot ENABLE reaches the descriptor");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_BASE_LO"))), 0, AxilSlvErr, "snapshot BASE_LO while enabled");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_BASE_HI"))), 0, AxilSlvErr, "snapshot BASE_HI while enabled");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_SIZE"))), 64, AxilSlvErr, "snapshot SIZE while enabled");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_CTRL"))), hv("MGB_RING_CTRL_ENABLE"), AxilSlvErr,
+            "snapshot ENABLE while enabled");
+      check(ring_cfg[snapshot].base == 40'hA5_8765_4300 && ring_cfg[snapshot].size == 129,
+            "snapshot descriptor changed by refused writes");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_READ_INDEX"))), 5, AxilOkay, "snapshot READ_INDEX enabled");
+      check(ring_cfg[snapshot].read_index == 5, "snapshot READ_INDEX while enabled");
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_CTRL"))), 0, AxilOkay, "snapshot disable");
+      check(!ring_cfg[snapshot].enable, "snapshot disable reaches the descriptor");
+      read(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_CTRL"))), 0, "snapshot CTRL disabled");
+      drops_cleared = '0;
+      write(mgb_regs_ring(snapshot, 32'(hv("MGB_RING_DROPS"))), 32'h1234, AxilOkay, "snapshot DROPS clear");
+      tick(2);
+      check(drops_cleared == (NumRings'(1) << snapshot), $sformatf("DROPS clear of the snapshot ring pulses %b",
+                                                                    drops_cleared));
+    end
+
+    // DUMP reaches the acquisition engine as word 3, bit 2
+    begin
+      int unsigned requests_before;
+      requests_before = acq_requests;
+      write(hv("MGB_REG_ACQ_CAPTURE_CTRL"), hv("MGB_ACQ_CAPTURE_CTRL_DUMP"), AxilOkay, "CAPTURE_CTRL DUMP");
+      check(acq_requests == requests_before + 1 && last_acq.write && last_acq.addr == AcqRegCaptureCtrl &&
+                last_acq.wdata == 32'h4, "CAPTURE_CTRL DUMP reaches the engine as bit 2 of word 3");
+    end
+
     // Code memory window
     read(mgb_regs_code_mem(4095), {20'h5A5A5, 12'd4095}, "CODE_MEM last word");
     read(hv("MGB_CODE_MEM") + 4 * 17, {20'h5A5A5, 12'd17}, "CODE_MEM word 17");
@@ -1335,6 +1420,7 @@ module tb_regs;
     irq_event(SrcDumpRing, hv("MGB_IRQ_DUMP_RING"), "MGB_IRQ_LINE_RECORDS");
     irq_event(SrcMeasRing, hv("MGB_IRQ_MEAS_RING"), "MGB_IRQ_LINE_RECORDS");
     irq_event(SrcEventRing, hv("MGB_IRQ_EVENT_RING"), "MGB_IRQ_LINE_RECORDS");
+    irq_event(SrcSnapshotRing, hv("MGB_IRQ_SNAPSHOT_RING"), "MGB_IRQ_LINE_RECORDS");
     irq_event(SrcAcqDone, hv("MGB_IRQ_ACQ_DONE"), "MGB_IRQ_LINE_ACQ");
   endtask
 
@@ -1374,6 +1460,7 @@ module tb_regs;
     check_disjoint('{"MGB_EVENT_PEAK_VALUE", "MGB_EVENT_PEAK_LAG", "MGB_EVENT_PEAK_BIN"}, 1'b0,
                    "acquisition peak");
     check_disjoint('{"MGB_EVENT_SEARCH_CODES", "MGB_EVENT_SEARCH_ABORTED"}, 1'b0, "search ended");
+    check_disjoint('{"MGB_EVENT_DUMP_WRITTEN", "MGB_EVENT_DUMP_NOT_WRITTEN"}, 1'b0, "snapshot dumped");
     for (int k = 0; k < ProfileWords; k++) begin
       string in_word[$];
       in_word.delete();

@@ -67,12 +67,14 @@ function automatic void type_document();
   doc_bits("MGB_ACQ_CAPTURE_CFG_REQUANT", 10, 8);
   doc_bit("MGB_ACQ_CAPTURE_CTRL_ARM", 0);
   doc_bit("MGB_ACQ_CAPTURE_CTRL_CANCEL", 1);
+  doc_bit("MGB_ACQ_CAPTURE_CTRL_DUMP", 2);
   doc_bit("MGB_ACQ_STATUS_ARMED", 0);
   doc_bit("MGB_ACQ_STATUS_CAPTURING", 1);
   doc_bit("MGB_ACQ_STATUS_SNAPSHOT_VALID", 2);
   doc_bit("MGB_ACQ_STATUS_BUSY", 3);
   doc_bit("MGB_ACQ_STATUS_DONE", 4);
   doc_bit("MGB_ACQ_STATUS_ABORTED", 5);
+  doc_bit("MGB_ACQ_STATUS_DUMPING", 6);
   doc_bits("MGB_ACQ_STATUS_OUTCOME", 10, 8);
   doc_bits("MGB_ACQ_STATUS_CODES_FINISHED", 21, 16);
   document["MGB_ACQ_OUTCOME_NONE"] = 0;
@@ -124,6 +126,17 @@ function automatic void type_document();
   doc_record("MGB_EVENT_SEARCH_CODES", 5, 0);
   doc_record("MGB_EVENT_SEARCH_ABORTED", 8, 8);
   document["MGB_EVENT_SEARCH_CYCLES_BEAT"] = 4;
+
+  // Snapshot dump: ring 3, interrupt bit 3, event 17 and its counts
+  document["MGB_RING_SNAPSHOT"] = 3;
+  document["MGB_RING_COUNT"] = 4;
+  document["MGB_REG_RING(3,MGB_RING_DROPS)"] = 'h0378;
+  doc_bit("MGB_IRQ_SNAPSHOT_RING", 3);
+  document["MGB_EVENT_SNAPSHOT_DUMPED"] = 17;
+  doc_record("MGB_EVENT_DUMP_WRITTEN", 7, 0);
+  doc_record("MGB_EVENT_DUMP_NOT_WRITTEN", 15, 8);
+  document["MGB_DUMP_RECORDS"] = 128;
+  document["MGB_DUMP_WORDS_PER_RECORD"] = 16;
 
   // Dump beat 7 and measurement beat 6
   document["MGB_DUMP_LOOP_BEAT"] = 7;

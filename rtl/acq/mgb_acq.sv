@@ -5,7 +5,8 @@
 // frame, replica or signal, passes the forward FFT; replica spectra go to
 // the code-spectrum RAM, and signal spectra are multiplied by them and go
 // on through the inverse FFT to the noncoherent sums and the peak tracker.
-// Results go to registers and to the event ring.
+// Results go to registers and to the event ring. A dump copies the
+// snapshot to the snapshot ring through its own record port.
 module mgb_acq
   import mgb_pkg::*;
   import mgb_acq_pkg::*;
@@ -18,7 +19,8 @@ module mgb_acq
     parameter type               cm_acq_rsp_t = mgb_pkg::mgb_cm_acq_rsp_t,
     parameter type               reg_req_t    = mgb_pkg::mgb_acq_reg_req_t,
     parameter type               reg_rsp_t    = mgb_pkg::mgb_acq_reg_rsp_t,
-    parameter type               rec_item_t   = mgb_pkg::mgb_rec_item_t
+    parameter type               rec_item_t   = mgb_pkg::mgb_rec_item_t,
+    parameter type               answer_t     = mgb_pkg::mgb_rec_answer_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,6 +47,11 @@ module mgb_acq
     input  logic      rec_ready_i,
     output rec_item_t rec_o,
 
+    output logic      dump_valid_o,
+    input  logic      dump_ready_i,
+    output rec_item_t dump_o,
+    input  answer_t   dump_answer_i,
+
     output logic done_o,
     output logic idle_o
 );
@@ -55,6 +62,8 @@ module mgb_acq
   // Registers
   logic arm;
   logic cancel;
+  logic dump_start;
+  logic dumping;
   mgb_acq_capture_cfg_t capture_cfg;
   logic capture_armed;
   logic capture_running;
@@ -93,12 +102,14 @@ module mgb_acq
       .reg_rsp_o        (reg_rsp_o),
       .arm_o            (arm),
       .cancel_o         (cancel),
+      .dump_o           (dump_start),
       .capture_cfg_o    (capture_cfg),
       .capture_armed_i  (capture_armed),
       .capture_running_i(capture_running),
       .snapshot_valid_i (snapshot_valid),
       .capture_outcome_i(capture_outcome),
       .snapshot_block_i (snapshot_block),
+      .dumping_i        (dumping),
       .start_o          (search_start),
       .abort_o          (search_abort),
       .search_cfg_o     (search_cfg),
@@ -156,10 +167,23 @@ module mgb_acq
       .event_detail_o  (capture_event_detail)
   );
 
-  // Snapshot RAM, written by the capture and read by the mixer, never both
+  // Snapshot RAM, written by the capture and read by the mixer or the dump,
+  // one at a time
   logic mixer_ram_req;
   logic [SnapshotAddrWidth-1:0] mixer_ram_addr;
+  logic dump_ram_req;
+  logic [SnapshotAddrWidth-1:0] dump_ram_addr;
+  logic [SnapshotAddrWidth-1:0] snapshot_addr;
   logic [SnapshotWordWidth-1:0] snapshot_rdata;
+
+  always_comb begin
+    snapshot_addr = mixer_ram_addr;
+    if (capture_ram_req) begin
+      snapshot_addr = capture_ram_addr;
+    end else if (dump_ram_req) begin
+      snapshot_addr = dump_ram_addr;
+    end
+  end
 
   mgb_ram_sp #(
       .Words(SnapshotWords),
@@ -167,11 +191,36 @@ module mgb_acq
   ) u_snapshot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (capture_ram_req || mixer_ram_req),
+      .req_i  (capture_ram_req || mixer_ram_req || dump_ram_req),
       .we_i   (capture_ram_req),
-      .addr_i (capture_ram_req ? capture_ram_addr : mixer_ram_addr),
+      .addr_i (snapshot_addr),
       .wdata_i(capture_ram_wdata),
       .rdata_o(snapshot_rdata)
+  );
+
+  // Snapshot dump
+  logic dump_event_valid;
+  logic dump_event_ready;
+  logic [63:0] dump_event_detail;
+
+  mgb_acq_dump #(
+      .rec_item_t(rec_item_t),
+      .answer_t  (answer_t)
+  ) u_dump (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (dump_start),
+      .dumping_o     (dumping),
+      .ram_req_o     (dump_ram_req),
+      .ram_addr_o    (dump_ram_addr),
+      .ram_rdata_i   (snapshot_rdata),
+      .rec_valid_o   (dump_valid_o),
+      .rec_ready_i   (dump_ready_i),
+      .rec_o         (dump_o),
+      .answer_i      (dump_answer_i),
+      .event_valid_o (dump_event_valid),
+      .event_ready_i (dump_event_ready),
+      .event_detail_o(dump_event_detail)
   );
 
   // Sequencer
@@ -213,6 +262,7 @@ module mgb_acq
       .abort_i             (search_abort),
       .cfg_i               (search_cfg),
       .signals_i           (signals_i),
+      .first_length_i      (signals_i[first_signal].code_length),
       .code_index_o        (code_index),
       .code_i              (code),
       .replica_setup_o     (replica_setup),
@@ -460,6 +510,7 @@ module mgb_acq
   mgb_record_t result_record;
   mgb_record_t end_record;
   mgb_record_t capture_record;
+  mgb_record_t dump_record;
 
   function automatic mgb_record_t acq_event(input logic [7:0] event_code, input logic [7:0] flags,
                                             input logic [BlockIndexWidth-1:0] block,
@@ -492,6 +543,7 @@ module mgb_acq
     end_record.beat4 = 64'(search_cycles);
     capture_record = acq_event(capture_event_code, capture_event_flags, capture_event_block,
                                capture_event_detail);
+    dump_record = acq_event(EvSnapshotDumped, 8'd0, snapshot_block, dump_event_detail);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -518,8 +570,9 @@ module mgb_acq
     end
   end
 
-  assign rec_valid_o = result_pending_q || end_pending_q || capture_event_valid;
+  assign rec_valid_o = result_pending_q || end_pending_q || capture_event_valid || dump_event_valid;
   assign capture_event_ready = rec_ready_i && !result_pending_q && !end_pending_q;
+  assign dump_event_ready = capture_event_ready && !capture_event_valid;
   always_comb begin
     rec_o = '0;
     rec_o.ring = RingEvent;
@@ -527,15 +580,17 @@ module mgb_acq
       rec_o.record = result_record_q;
     end else if (end_pending_q) begin
       rec_o.record = end_record_q;
-    end else begin
+    end else if (capture_event_valid) begin
       rec_o.record = capture_record;
+    end else begin
+      rec_o.record = dump_record;
     end
   end
 
   assign pipeline_idle = mixer_idle && replica_idle && product_idle && sums_idle && peaks_idle &&
       !forward_tag_valid && !inverse_tag_valid && !result_pending_q;
   assign done_o = search_end;
-  assign idle_o = !search_busy && !capture_armed && !capture_running && !rec_valid_o;
+  assign idle_o = !search_busy && !capture_armed && !capture_running && !dumping && !rec_valid_o;
 
   logic unused_acq;
   assign unused_acq = ^{forward_tag_level, inverse_tag_level, code_overflow_valid};
@@ -543,7 +598,11 @@ module mgb_acq
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(mixer_valid && replica_valid));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(capture_ram_req && mixer_ram_req));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {capture_ram_req, mixer_ram_req, dump_ram_req}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dumping |-> !search_busy &&
+                   !capture_armed && !capture_running && snapshot_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_push |-> forward_tag_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       product_valid && product_point.first |-> inverse_tag_ready);

@@ -61,6 +61,10 @@ package mgb_acq_pkg;
   localparam int unsigned RemainderWidth = CellCountWidth + 1;
   localparam int unsigned DivideStepWidth = 6;
 
+  // Snapshot dump
+  localparam int unsigned DumpRecords = 128;
+  localparam int unsigned DumpCredit = 8;
+
   // Capture outcome in STATUS
   typedef enum logic [2:0] {
     CaptureNone      = 3'd0,
@@ -102,6 +106,7 @@ package mgb_acq_pkg;
   // Register fields
   localparam int unsigned CaptureArmBit = 0;
   localparam int unsigned CaptureCancelBit = 1;
+  localparam int unsigned CaptureDumpBit = 2;
   localparam int unsigned SearchStartBit = 0;
   localparam int unsigned SearchAbortBit = 1;
   localparam int unsigned SearchSegmentBit = 16;

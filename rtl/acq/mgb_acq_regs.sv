@@ -2,7 +2,8 @@
 //
 // Takes one host access at a time from the register window and answers it
 // two or three cycles later. Capture and search commands are checked here
-// against the engine's state and refused with SLVERR when they cannot run.
+// against the engine's state and refused with SLVERR when they cannot run,
+// and so is a snapshot dump.
 // The code table sits in flops, and the results of up to 32 codes in a RAM
 // that the peak tracker writes ahead of any host read.
 module mgb_acq_regs
@@ -27,6 +28,7 @@ module mgb_acq_regs
 
     output logic         arm_o,
     output logic         cancel_o,
+    output logic         dump_o,
     output capture_cfg_t capture_cfg_o,
 
     input logic                                       capture_armed_i,
@@ -34,6 +36,7 @@ module mgb_acq_regs
     input logic                                       snapshot_valid_i,
     input mgb_capture_outcome_e                       capture_outcome_i,
     input logic                 [BlockIndexWidth-1:0] snapshot_block_i,
+    input logic                                       dumping_i,
 
     output logic        start_o,
     output logic        abort_o,
@@ -153,20 +156,26 @@ module mgb_acq_regs
   logic write_ok;
   logic arm_bit;
   logic cancel_bit;
+  logic dump_bit;
   logic start_bit;
   logic abort_bit;
   logic arm_refused;
+  logic dump_refused;
   logic start_refused;
   logic [BinCountWidth-1:0] new_bins;
   logic [CodeCountWidth-1:0] new_codes;
 
   assign arm_bit = req_q.wdata[CaptureArmBit] && !req_q.wdata[CaptureCancelBit];
   assign cancel_bit = req_q.wdata[CaptureCancelBit];
+  assign dump_bit = req_q.wdata[CaptureDumpBit] && !req_q.wdata[CaptureCancelBit];
   assign start_bit = req_q.wdata[SearchStartBit] && !req_q.wdata[SearchAbortBit];
   assign abort_bit = req_q.wdata[SearchAbortBit];
-  assign arm_refused = capture_armed_i || capture_running_i || search_busy_i ||
-      (decimation_q == '0);
-  assign start_refused = search_busy_i || capture_armed_i || capture_running_i ||
+  // ARM and DUMP in one write are both refused
+  assign arm_refused = capture_armed_i || capture_running_i || search_busy_i || dumping_i ||
+      (decimation_q == '0) || dump_bit;
+  assign dump_refused = !snapshot_valid_i || capture_armed_i || capture_running_i ||
+      search_busy_i || dumping_i || arm_bit;
+  assign start_refused = search_busy_i || capture_armed_i || capture_running_i || dumping_i ||
       !snapshot_valid_i || (bins_q == '0) || (bins_q > BinCountWidth'(MaxBins)) ||
       (codes_q == '0) || (codes_q > CodeCountWidth'(MaxCodes)) || (rate_q == '0) ||
       (segment_q && ((codes_q != CodeCountWidth'(1)) || (segments_q == '0) || !window_ok_q));
@@ -214,7 +223,7 @@ module mgb_acq_regs
         write_ok = 1'b1;
       end
       AcqRegCaptureCtrl: begin
-        if (req_q.write && arm_bit && arm_refused) begin
+        if (req_q.write && ((arm_bit && arm_refused) || (dump_bit && dump_refused))) begin
           resp = AxiSlvErr;
         end
       end
@@ -224,7 +233,8 @@ module mgb_acq_regs
           codes_done_i,
           5'd0,
           capture_outcome_i,
-          2'd0,
+          1'b0,
+          dumping_i,
           search_aborted_q,
           search_done_q,
           search_busy_i,
@@ -358,6 +368,8 @@ module mgb_acq_regs
   assign arm_o = respond && req_q.write && (req_q.addr == AcqRegCaptureCtrl) && arm_bit &&
       !arm_refused;
   assign cancel_o = respond && req_q.write && (req_q.addr == AcqRegCaptureCtrl) && cancel_bit;
+  assign dump_o = respond && req_q.write && (req_q.addr == AcqRegCaptureCtrl) && dump_bit &&
+      !dump_refused;
   assign start_o = respond && req_q.write && (req_q.addr == AcqRegSearchCtrl) && start_bit &&
       !start_refused;
   assign abort_o = respond && req_q.write && (req_q.addr == AcqRegSearchCtrl) && abort_bit;
@@ -498,6 +510,10 @@ module mgb_acq_regs
       reg_rsp_valid_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_o && abort_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dump_o |-> snapshot_valid_i && !dumping_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({arm_o, dump_o, start_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dumping_i |-> !arm_o && !start_o);
 `endif
 
 endmodule

@@ -8,7 +8,8 @@
 // w c0 + (D - w) c1 with w found by comparing the fraction against the
 // multiples R to (D - 1) R, which are formed once per search. A segment
 // slice starts at any phase of a memory code and ends after 1,024 points,
-// and the rest of its frame is zeros.
+// and the rest of its frame is zeros. Points of a small D are shifted up by
+// 2^e, so the code spectrum sits as far above the rounding as at D = 20.
 module mgb_acq_replica
   import mgb_pkg::*;
   import mgb_acq_pkg::*;
@@ -56,6 +57,8 @@ module mgb_acq_replica
   localparam int unsigned ChipWidth = CodeIndexWidth;
   localparam int unsigned WordBitWidth = 8;
   localparam int unsigned PointValueWidth = DecimationWidth + 2;
+  localparam int unsigned GainWidth = 3;
+  localparam int unsigned GainLimit = 20;
 
   typedef logic [MultipleWidth-1:0] multiple_t;
   typedef logic signed [PointValueWidth-1:0] point_value_t;
@@ -69,6 +72,26 @@ module mgb_acq_replica
   logic [MultipleAccWidth-1:0] multiple_acc_q;
   multiple_t multiples_q[ThermometerWidth+1];
   logic [FracWidth-1:0] point_step_q;
+  logic [GainWidth-1:0] gain_q;
+
+  // Largest e with D 2^e at most GainLimit, so no C/A replica frame sees more
+  // than the D = 20 level and its spectrum still fits the replica mask.
+  function automatic logic [GainWidth-1:0] replica_gain(
+      input logic [DecimationWidth-1:0] decimation);
+    if (decimation <= DecimationWidth'(GainLimit >> 4)) begin
+      return GainWidth'(4);
+    end
+    if (decimation <= DecimationWidth'(GainLimit >> 3)) begin
+      return GainWidth'(3);
+    end
+    if (decimation <= DecimationWidth'(GainLimit >> 2)) begin
+      return GainWidth'(2);
+    end
+    if (decimation <= DecimationWidth'(GainLimit >> 1)) begin
+      return GainWidth'(1);
+    end
+    return '0;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,12 +102,14 @@ module mgb_acq_replica
       rate_q         <= '0;
       multiple_acc_q <= '0;
       point_step_q   <= '0;
+      gain_q         <= '0;
     end else begin
       if (setup_i) begin
         setup_busy_q   <= 1'b1;
         ready_q        <= 1'b0;
         setup_step_q   <= '0;
         decimation_q   <= decimation_i;
+        gain_q         <= replica_gain(decimation_i);
         rate_q         <= rate_i;
         multiple_acc_q <= '0;
       end else if (setup_busy_q) begin
@@ -424,6 +449,7 @@ module mgb_acq_replica
   point_value_t first_part;
   point_value_t second_part;
   point_value_t point_value;
+  fft_data_t scaled_point;
 
   assign first_part = s2_chip0_q ? -point_value_t'(s2_weight_q) : point_value_t'(s2_weight_q);
   logic [DecimationWidth-1:0] second_weight;
@@ -431,6 +457,16 @@ module mgb_acq_replica
   assign second_weight = decimation_q - s2_weight_q;
   assign second_part = s2_chip1_q ? -point_value_t'(second_weight) : point_value_t'(second_weight);
   assign point_value = first_part + second_part;
+
+  always_comb begin
+    unique case (gain_q)
+      GainWidth'(1): scaled_point = fft_data_t'(point_value) <<< (ReplicaShift + 1);
+      GainWidth'(2): scaled_point = fft_data_t'(point_value) <<< (ReplicaShift + 2);
+      GainWidth'(3): scaled_point = fft_data_t'(point_value) <<< (ReplicaShift + 3);
+      GainWidth'(4): scaled_point = fft_data_t'(point_value) <<< (ReplicaShift + 4);
+      default:       scaled_point = fft_data_t'(point_value) <<< ReplicaShift;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,7 +476,7 @@ module mgb_acq_replica
       out_valid_o   <= s2_valid_q;
       out_o.first   <= s2_first_q;
       out_o.shift   <= ReplicaMask;
-      out_o.point.i <= s2_zero_q ? '0 : fft_data_t'(point_value) <<< ReplicaShift;
+      out_o.point.i <= s2_zero_q ? '0 : scaled_point;
       out_o.point.q <= '0;
     end
   end
@@ -477,6 +513,12 @@ module mgb_acq_replica
   assert property (@(posedge clk_i) disable iff (!rst_ni) prepare_i |-> ready_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       streaming_q |-> frac_sum_q == {1'b0, frac_q} + {1'b0, point_step_q});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_q |-> (32'(decimation_q) << gain_q) <= GainLimit || gain_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && (decimation_q != '0) |-> (32'(decimation_q) << (gain_q + 1)) > GainLimit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q |-> (scaled_point >>> (ReplicaShift + 32'(gain_q))) == fft_data_t'(point_value));
 `endif
 
 endmodule

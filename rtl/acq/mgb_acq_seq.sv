@@ -26,6 +26,7 @@ module mgb_acq_seq
     input search_cfg_t cfg_i,
 
     input  signal_t [ Cfg.NumSignals-1:0] signals_i,
+    input  logic    [ CodeIndexWidth-1:0] first_length_i,
     output logic    [CodeNumberWidth-1:0] code_index_o,
     input  code_t                         code_i,
 
@@ -249,6 +250,13 @@ module mgb_acq_seq
           end
         end
       endcase
+
+      // An ABORT can come before the first step loads the length, so a
+      // START takes the length of code 0 at once and parks the slice at 0.
+      if ((state_q == StateIdle) && start_i) begin
+        length_q      <= first_length_i;
+        slice_index_q <= '0;
+      end
 
       // The last reduce writes the slice, and the base with it
       if ((window_state_q == WindowReduce) && !second_step_q) begin

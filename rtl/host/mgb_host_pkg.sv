@@ -5,7 +5,7 @@ package mgb_host_pkg;
 
   // Interrupt groups
   localparam logic [31:0] IrqRecordMask = (32'd1 << IrqDumpRing) | (32'd1 << IrqMeasRing) |
-      (32'd1 << IrqEventRing);
+      (32'd1 << IrqEventRing) | (32'd1 << IrqSnapshotRing);
   localparam logic [31:0] IrqAcqMask = 32'd1 << IrqAcqDone;
   localparam logic [31:0] IrqTimeMask = 32'd1 << IrqTimeMark;
   localparam logic [31:0] IrqErrorMask = (32'd1 << IrqFifoDrop) | (32'd1 << IrqSlotBusy) |

@@ -100,6 +100,7 @@ module mgb_host_status (
     irq_set[IrqDumpRing]        = ring_advance_i[RingDump];
     irq_set[IrqMeasRing]        = ring_advance_i[RingMeas];
     irq_set[IrqEventRing]       = ring_advance_i[RingEvent];
+    irq_set[IrqSnapshotRing]    = ring_advance_i[RingSnapshot];
     irq_set[IrqAcqDone]         = acq_done_i;
     irq_set[IrqTimeMark]        = mark_valid_i;
     irq_set[IrqFifoDrop]        = fifo_drop_i;

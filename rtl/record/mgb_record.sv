@@ -5,11 +5,13 @@
 // words into the queue RAM. Ready falls only while that buffer is full. Each queued record
 // leaves as one AW and eight W beats, and its ring's WRITE_INDEX moves on its B response.
 // Records of a ring that is disabled or halted before they are sent are marked cancelled in
-// place, so the AW side skips them and their responses change nothing.
+// place, so the AW side skips them and their responses change nothing. Snapshot records carry
+// no header, so they pass unchanged, and the writer reports back how each of them ended.
 module mgb_record #(
     parameter mgb_pkg::mgb_cfg_t Cfg = mgb_pkg::MgbDefaultCfg,
     parameter type axi_req_t = mgb_pkg::mgb_axi_req_t,
-    parameter type axi_rsp_t = mgb_pkg::mgb_axi_rsp_t
+    parameter type axi_rsp_t = mgb_pkg::mgb_axi_rsp_t,
+    parameter type answer_t = mgb_pkg::mgb_rec_answer_t
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -23,6 +25,7 @@ module mgb_record #(
     output logic                      [mgb_pkg::NumRings-1:0] ring_halt_o,
     output logic                                              record_drop_o,
     output logic                                              queue_drop_o,
+    output answer_t                                           snapshot_answer_o,
     output logic                                              idle_o,
     input  logic                                              stop_i,
     output axi_req_t                                          axi_req_o,
@@ -157,7 +160,9 @@ module mgb_record #(
 
   always_comb begin
     in_record = in_item_q.record;
-    in_record.header.sequence_number = in_sequence;
+    if (in_item_q.ring != RingSnapshot) begin
+      in_record.header.sequence_number = in_sequence;
+    end
   end
 
   // Input buffer
@@ -492,6 +497,29 @@ module mgb_record #(
     end
   end
 
+  // Snapshot answers
+  // A snapshot record ends in one of three places: dropped on arrival, discarded at the head
+  // of the queue, or answered by its B response. Each place takes at most one record a cycle.
+  logic snapshot_arrive_drop;
+  logic snapshot_discard;
+  logic snapshot_response;
+  logic snapshot_written;
+
+  assign snapshot_arrive_drop = arrive_drop && (in_item_q.ring == RingSnapshot);
+  assign snapshot_discard = head_discard && (head_ring == RingSnapshot);
+  assign snapshot_response = b_valid_q && (b_ring == RingSnapshot);
+  assign snapshot_written = ring_complete[RingSnapshot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_answer_o <= '0;
+    end else begin
+      snapshot_answer_o.written <= snapshot_written;
+      snapshot_answer_o.failed <= 2'(snapshot_arrive_drop) + 2'(snapshot_discard) +
+          2'(snapshot_response && !snapshot_written);
+    end
+  end
+
   // AXI4 master
   always_comb begin
     axi_req_o = '0;
@@ -613,6 +641,27 @@ module mgb_record #(
   else $error("B response without a finished burst");
   assert property (axi_rsp_i.bvalid |-> axi_rsp_i.bid == '0);
   assert property (b_valid_q |-> burst_count != '0);
+
+  // Snapshot records: every one taken is answered exactly once
+  logic [15:0] snapshot_taken_q;
+  logic [15:0] snapshot_answered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_taken_q <= '0;
+      snapshot_answered_q <= '0;
+    end else begin
+      snapshot_taken_q <= snapshot_taken_q + 16'(rec_take && (rec_i.ring == RingSnapshot));
+      snapshot_answered_q <= snapshot_answered_q + 16'(snapshot_answer_o.written) +
+          16'(snapshot_answer_o.failed);
+    end
+  end
+
+  localparam int unsigned SnapshotHeldMax = QueueDepth + BufferDepth + MaxBursts + 2;
+
+  assert property (16'(snapshot_taken_q - snapshot_answered_q) <= 16'(SnapshotHeldMax))
+  else $error("snapshot records answered more often than taken");
+  assert property (snapshot_written |-> snapshot_response);
 `endif
 
 endmodule

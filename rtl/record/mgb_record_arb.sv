@@ -1,10 +1,13 @@
 // Record arbiter: several record producers onto the record writer's one input
 //
 // Each record is one item, so it always passes whole. Ports are served round robin, starting
-// after the port granted last, so a port that holds its valid waits for at most NumPorts - 1
-// records of the other ports. The granted record goes into an output register.
+// after the port granted last, so a port that holds its valid waits for at most one record of
+// each other round-robin port. With LowPriorityLast set, the last port stays out of the round
+// robin and is granted only in a cycle in which no other port holds a valid record. The granted
+// record goes into an output register.
 module mgb_record_arb #(
     parameter int unsigned NumPorts = 2,
+    parameter bit LowPriorityLast = 1'b0,
     parameter type item_t = mgb_pkg::mgb_rec_item_t
 ) (
     input  logic                 clk_i,
@@ -18,8 +21,14 @@ module mgb_record_arb #(
 );
 
   localparam int unsigned PortWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned RoundRobinPorts = LowPriorityLast ? NumPorts - 1 : NumPorts;
+  localparam int unsigned LowPort = NumPorts - 1;
 
   typedef logic [PortWidth-1:0] port_t;
+
+  if (LowPriorityLast && NumPorts < 2) begin : gen_ports_error
+    $error("mgb_record_arb needs a round-robin port besides the low-priority one");
+  end
 
   // Hold every input off while in reset
   logic running_q;
@@ -36,20 +45,27 @@ module mgb_record_arb #(
   port_t last_q;
   port_t grant_port;
   logic  grant_valid;
+  logic  grant_low;
 
   always_comb begin
     int unsigned candidate;
     grant_port  = last_q;
     grant_valid = 1'b0;
-    for (int unsigned k = NumPorts; k >= 1; k--) begin
+    grant_low   = 1'b0;
+    for (int unsigned k = RoundRobinPorts; k >= 1; k--) begin
       candidate = 32'(last_q) + k;
-      if (candidate >= NumPorts) begin
-        candidate = candidate - NumPorts;
+      if (candidate >= RoundRobinPorts) begin
+        candidate = candidate - RoundRobinPorts;
       end
       if (in_valid_i[port_t'(candidate)]) begin
         grant_port  = port_t'(candidate);
         grant_valid = 1'b1;
       end
+    end
+    if (LowPriorityLast && !grant_valid && in_valid_i[LowPort]) begin
+      grant_port  = port_t'(LowPort);
+      grant_valid = 1'b1;
+      grant_low   = 1'b1;
     end
   end
 
@@ -68,10 +84,10 @@ module mgb_record_arb #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      last_q <= port_t'(NumPorts - 1);
+      last_q <= port_t'(RoundRobinPorts - 1);
     end else if (load) begin
       out_valid_q <= grant_valid;
-      if (grant_valid) begin
+      if (grant_valid && !grant_low) begin
         last_q <= grant_port;
       end
     end
@@ -127,7 +143,8 @@ module mgb_record_arb #(
   assert property (8'(taken_q - sent_q) == 8'(out_valid_q))
   else $error("records taken and sent differ by more than the output register");
 
-  // Fairness: a waiting port sees at most NumPorts - 1 records of other ports go first
+  // Fairness: a waiting round-robin port sees at most RoundRobinPorts - 1 records of other
+  // ports go first, and the low-priority port never goes ahead of a valid record
   logic [NumPorts-1:0][7:0] passed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,9 +161,15 @@ module mgb_record_arb #(
     end
   end
 
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_fair_check
-    assert property (passed_q[p] < 8'(NumPorts))
+  for (genvar p = 0; p < RoundRobinPorts; p++) begin : gen_fair_check
+    assert property (passed_q[p] < 8'(RoundRobinPorts))
     else $error("port %0d passed over %0d times", p, passed_q[p]);
+  end
+
+  if (LowPriorityLast) begin : gen_low_check
+    assert property (in_ready_o[LowPort] |-> in_valid_i[RoundRobinPorts-1:0] == '0)
+    else $error("low-priority port granted ahead of a valid record");
+    assert property (last_q < port_t'(RoundRobinPorts));
   end
 `endif
 

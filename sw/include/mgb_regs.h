@@ -161,11 +161,12 @@
 #define MGB_PROFILE_GAIN_S_SHIFT 10u
 #define MGB_PROFILE_GAIN_S_MASK 0xFC00u
 
-/* Rings: 0 dumps, 1 measurements, 2 events */
+/* Rings: 0 dumps, 1 measurements, 2 events, 3 snapshot */
 #define MGB_RING_DUMP 0u
 #define MGB_RING_MEAS 1u
 #define MGB_RING_EVENT 2u
-#define MGB_RING_COUNT 3u
+#define MGB_RING_SNAPSHOT 3u
+#define MGB_RING_COUNT 4u
 #define MGB_REG_RING0 0x0300u
 #define MGB_RING_STRIDE 0x0020u
 #define MGB_RING_BASE_LO 0x00u
@@ -266,6 +267,7 @@
 #define MGB_ACQ_CAPTURE_CFG_REQUANT_MASK 0x00000700u
 #define MGB_ACQ_CAPTURE_CTRL_ARM (1u << 0)
 #define MGB_ACQ_CAPTURE_CTRL_CANCEL (1u << 1)
+#define MGB_ACQ_CAPTURE_CTRL_DUMP (1u << 2)
 
 #define MGB_ACQ_STATUS_ARMED (1u << 0)
 #define MGB_ACQ_STATUS_CAPTURING (1u << 1)
@@ -273,6 +275,7 @@
 #define MGB_ACQ_STATUS_BUSY (1u << 3)
 #define MGB_ACQ_STATUS_DONE (1u << 4)
 #define MGB_ACQ_STATUS_ABORTED (1u << 5)
+#define MGB_ACQ_STATUS_DUMPING (1u << 6)
 #define MGB_ACQ_STATUS_OUTCOME_SHIFT 8u
 #define MGB_ACQ_STATUS_OUTCOME_MASK 0x00000700u
 #define MGB_ACQ_STATUS_CODES_FINISHED_SHIFT 16u
@@ -344,6 +347,7 @@
 #define MGB_IRQ_DUMP_RING (1u << 0)
 #define MGB_IRQ_MEAS_RING (1u << 1)
 #define MGB_IRQ_EVENT_RING (1u << 2)
+#define MGB_IRQ_SNAPSHOT_RING (1u << 3)
 #define MGB_IRQ_ACQ_DONE (1u << 8)
 #define MGB_IRQ_TIME_MARK (1u << 16)
 #define MGB_IRQ_FIFO_DROP (1u << 24)
@@ -476,6 +480,7 @@ typedef struct {
 #define MGB_EVENT_CAPTURE_ABORTED 14u
 #define MGB_EVENT_CAPTURE_LATE 15u
 #define MGB_EVENT_CAPTURE_CANCELLED 16u
+#define MGB_EVENT_SNAPSHOT_DUMPED 17u
 
 /* Acquisition result detail (beat 3) and peaks (beats 4 to 7) */
 #define MGB_EVENT_ACQ_CODE_SHIFT 0u
@@ -500,6 +505,16 @@ typedef struct {
 #define MGB_EVENT_SEARCH_ABORTED_SHIFT 8u
 #define MGB_EVENT_SEARCH_ABORTED_MASK 0x1u
 #define MGB_EVENT_SEARCH_CYCLES_BEAT 4u
+
+/* Snapshot-dumped detail (beat 3) */
+#define MGB_EVENT_DUMP_WRITTEN_SHIFT 0u
+#define MGB_EVENT_DUMP_WRITTEN_MASK 0xFFu
+#define MGB_EVENT_DUMP_NOT_WRITTEN_SHIFT 8u
+#define MGB_EVENT_DUMP_NOT_WRITTEN_MASK 0xFFu
+
+/* Snapshot records: no header, word 16j + k of the snapshot at byte 4k of record j */
+#define MGB_DUMP_RECORDS 128u
+#define MGB_DUMP_WORDS_PER_RECORD 16u
 
 #define MGB_FIELD(word, name) (((word) >> name##_SHIFT) & name##_MASK)
 
