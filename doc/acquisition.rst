@@ -86,6 +86,34 @@ word that finds the two-word capture FIFO full aborts the capture like a
 gap. The registers and event records of the capture and the search are
 given in the interface document.
 
+Snapshot dump
+-------------
+
+Software can copy the captured snapshot to system memory with a DUMP, for
+example to check a search against the NumPy model on the very points that
+the engine used. The dump unit (``mgb_acq_dump``) reads the snapshot RAM one
+word a cycle through the read port that the mixer uses, which is free
+because a search and a dump never run together. It packs 16 words into a
+64-byte record and offers the record to the record arbiter on the
+lowest-priority port, so tracking records and acquisition events always go
+first. The 2,048 words make 128 records in the snapshot ring, and unless
+the dump wraps the ring, they form an image of the snapshot RAM.
+
+The unit keeps at most 8 records unanswered, counting each from its grant
+at the arbiter until the record writer reports it written or not written.
+This leaves at least half the outstanding bursts and 120 queue entries to
+the tracking records during a dump, so the measurement-record latency
+target still holds (the interface document gives the budget). Reading
+takes about 18 cycles a record, and with a 1 µs write round trip the
+credit allows about 8 records a microsecond, so an unloaded dump takes
+roughly 16 µs.
+
+When all 128 records are answered, the unit makes the snapshot-dumped
+event with the number written and the number not written, and DUMPING
+falls. A record that is not written (ring disabled, halted or full, record
+queue full, or an error response) is not retried, and software can simply
+dump again, because the snapshot stays valid until the next ARM.
+
 Doppler mixer
 -------------
 
@@ -140,8 +168,13 @@ search`_). The generator holds five words, fetched in the order that
 the frame uses them (after the word that holds chip ``L - 1`` comes the
 base word again), so a memory code in a standard search must need at most
 five words per frame, as a 1 ms code at 1.023 Mcps does. The forward FFT
-takes ``r[m] * 2^10`` as I and zero as Q, which stays within ±31,744 for D
-up to 31.
+takes ``r[m] * 2^(10 + e)`` as I and zero as Q, where ``e`` is the largest
+integer up to 4 with ``D * 2^e`` at most 20 (4 for D = 1, 3 for D = 2, 2
+for D = 3 to 5, 1 for D = 6 to 10 and 0 above). We scale a small D up
+because its code spectrum would otherwise sit so close to the rounding of
+the product that the noise near lag 0 rises well above the floor. Every C/A
+replica thus enters at no more than the level of D = 20, and the input stays
+within ±31,744 for D up to 31.
 
 FFT
 ---
@@ -351,14 +384,14 @@ saturation. They shift in the first stages, so no intermediate stage of a
 C/A search comes near full scale. The rms values are those of a search at
 40 dB-Hz with k = 2.
 
-=========  ======  ==============================  ==============================
-Frame      Mask    Input, rms per component        Output, rms per component
-=========  ======  ==============================  ==============================
-signal     0x00F   mixer output, about 830         about 2,360
-replica    0x07F   ``r[m] * 2^10``, about 18,700   about 4,700, and at most
-                                                   27,791 over the 32 C/A codes
-inverse    0x03F   product, about 950              about 675
-=========  ======  ==============================  ==============================
+=========  ======  ====================================  ==============================
+Frame      Mask    Input, rms per component              Output, rms per component
+=========  ======  ====================================  ==============================
+signal     0x00F   mixer output, about 830               about 2,360
+replica    0x07F   ``r[m] * 2^(10 + e)``, about 18,700   about 4,700, and at most
+                                                         27,791 over the 32 C/A codes
+inverse    0x03F   product, about 950                    about 675
+=========  ======  ====================================  ==============================
 
 No C/A replica saturates. A signal frame saturates only for a strong
 interferer (a full-scale tone does), and an inverse frame only for a
@@ -591,12 +624,68 @@ mean deflection is about 13.8, against 20 for an ideal 1 ms correlation at
 difference is the search grid. A code phase half a point from the nearest
 lag costs up to 2.5 dB, a Doppler 250 Hz from the nearest bin costs up to
 0.9 dB, and a data-bit change inside the snapshot (12 of the 35 misses)
-costs up to the whole of one block. At a true rate of 96.5 %, a test of
-100 trials reaches 95 detections about 86 % of the time, so the seed of
-the acquisition test decides more than the design does. Three of the 35
-misses are PRN 30 with a false peak at lag 1 or 2. Averages over noise
-runs with and without that signal show no fixed spur at those lags, in
-either chain.
+costs up to the whole of one block. Over the 4,000 trials of ``make
+acq-peaks`` (seeds 1 to 4) the rate is 96.1 % with a standard error of
+0.3 %. At that rate a test of 100 trials reaches 95 detections about 80 %
+of the time, so the seed of the acquisition test decides more than the
+design does. Three of the 35 misses of seed 1 are PRN 30 with a false
+peak at lag 1 or 2. Averages over noise runs with and without that signal
+show no fixed spur at those lags, in either chain, and none of the other
+misses of the 4,000 trials has its top peak within three lags of lag 0.
+
+Peak statistic
+~~~~~~~~~~~~~~
+
+A code phase between two lags splits its energy between them, so we tried
+ranking values that add part of the neighbouring lags to a cell. Such a
+value would replace the cell value in the tracker, and the first peak is
+then simply the largest value, whatever the neighbour rule. ``make
+acq-peaks`` applies every candidate to the same fixed-point searches,
+1,000 trials for each of seeds 1 to 4 (seed 1 gives the trials of ``make
+acq-model``), and checks on every trial that the tracker's first peak is
+the largest cell. Below, ``v[t]`` is the cell value at lag ``t``, ``n[t]``
+the larger of ``v[t - 1]`` and ``v[t + 1]``, and ``z[t]`` an inverse FFT
+output of one block. Divisions round down. The last column counts the
+trials that a candidate finds and the cell alone misses, and the reverse.
+
+==================================================  =======================  ========  =====================  ============
+Ranking value                                       Needs                    Detected  Rate (standard error)  Gained, lost
+==================================================  =======================  ========  =====================  ============
+``v[t]``, the present tracker                       nothing                  3,843     96.08 % (0.31 %)       0, 0
+``v[t] + v[t + 1]``, at the larger cell             tracker registers        3,859     96.47 % (0.29 %)       70, 54
+``v[t] + v[t + 1]``, at ``t``                       tracker registers        3,858     96.45 % (0.29 %)       70, 55
+``v[t] + n[t]``                                     tracker registers        3,858     96.45 % (0.29 %)       70, 55
+``v[t] + n[t] / 4``                                 tracker registers        3,875     96.88 % (0.28 %)       41, 9
+``v[t] + 3 n[t] / 8``                               tracker registers        3,879     96.97 % (0.27 %)       51, 15
+``v[t] + n[t] / 2``                                 tracker registers        3,883     97.08 % (0.27 %)       62, 22
+``v[t] + 5 n[t] / 8``                               tracker registers        3,882     97.05 % (0.27 %)       65, 26
+``v[t] + 3 n[t] / 4``                               tracker registers        3,876     96.90 % (0.27 %)       69, 36
+``v[t] + (v[t - 1] + v[t + 1]) / 4``                tracker registers        3,852     96.30 % (0.30 %)       28, 19
+larger of ``v[t]`` and ``5 (v[t] + n[t]) / 8``      tracker registers        3,883     97.08 % (0.27 %)       67, 27
+larger of ``v[t]`` and ``3 (v[t] + n[t]) / 4``      tracker registers        3,858     96.45 % (0.29 %)       70, 55
+``v[t - 1] + v[t] + v[t + 1]``                      tracker registers        3,767     94.17 % (0.37 %)       39, 115
+``|z[t] + z[t + 1]|²``                              wider magnitude, sums    3,845     96.12 % (0.31 %)       75, 73
+larger of ``3 |z[t]|²`` and ``|z[t] + z[t + 1]|²``  second pair of sum RAMs  3,884     97.10 % (0.27 %)       71, 30
+``v[t] + n[t] / 2``, and over bins                  line RAM of 2,048 cells  3,896     97.40 % (0.25 %)       72, 19
+==================================================  =======================  ========  =====================  ============
+
+The squared sums of ``z`` are summed over the four blocks like the
+cells. The last row adds to ``v[t] + n[t] / 2`` half the larger of the
+same value at lag ``t`` in the two neighbouring bins.
+
+The best candidate that fits in the tracker, ``v[t] + n[t] / 2``, finds
+one trial in a hundred more than the cell alone (62 gained against 22
+lost, which a sign test puts at p = 1.5 × 10^-5), and it would raise the chance that 100 trials
+reach 95 from about 80 % to about 93 %. It is still well short of the
+98.6 % budget, and so is every candidate that needs more hardware, the
+best of them at 97.4 % with a line RAM for the neighbouring bins. The
+statistic would also change the meaning of the peak values and the noise
+floor, add two cycles after every line of cells (the value at lag 0 needs
+lag 2,047) and widen the neighbour rule to two lags, because values two
+lags apart share a cell. The tracker therefore keeps the cell value. Of
+the 117 misses that remain with ``v[t] + n[t] / 2``, 72 have a Doppler
+more than 125 Hz from a bin centre and 31 a data-bit change inside the
+snapshot, and no statistic over one line of cells recovers those.
 
 ``python3 dv/acq/acq_study.py --quick`` runs 20 trials and the model's own
 checks (FFT against a double-precision DFT, the tracker against a

@@ -122,8 +122,12 @@ First review
        cell and bin in 965 of 1,000 trials at 40 dB-Hz, against the 98.6 %
        the budget assumed; floating point gives 96.8 %, so the shortfall
        comes from the search grid and data-bit changes, not from the
-       fixed point. At 96.5 % a 100-trial test passes about 86 % of the
-       time. Listed in the README's known issues.
+       fixed point. ``make acq`` at the top level: 94 of 100 trials, every
+       search bit-exact against the model, so the target is missed. A
+       second attempt, ranking values that add part of the neighbouring
+       lag (``make acq-peaks``, 4,000 trials), reaches at best 97.1 %
+       against 96.1 % for the cell alone and was not adopted (see the
+       acquisition document). Listed in the README's known issues.
    * - R10
      - 128 records in one block with two bursts outstanding and a 1 µs
        round trip land at 78 µs.

@@ -364,10 +364,62 @@ acq_index_wide         a capture and search past sample 2^24 (block 32,768),
                        in ``make acq`` because the run-up takes minutes
 acq_fe_restart         a capture armed after a front-end reset, on the
                        restarted sample index
+acq_segment_refused    START with SEGMENT set refused with ``G`` zero, with
+                       two codes or none, with code 0 on a memory code of
+                       2,047 chips or on an LFSR code, and with ``Q`` at the
+                       code length. The engine stays idle and writes no event
+acq_segment_accepted   START with SEGMENT set accepted with ``G`` of 1, 2
+                       and 63 and with ``Q`` on the last chip. Each search
+                       is aborted at once and ends with its search-ended
+                       event, and a last search of one segment runs to its
+                       end with DONE, a result event and a search-ended event
+acq_segment            a 4,092-chip memory code searched by segments with
+                       ``G`` of 1, 2, 3 and 63, the truth in the first, a
+                       middle and the last segment, on a segment boundary
+                       and in windows that wrap the code's end. Every result
+                       and event bit-exact against the model's segment
+                       search, the top hypothesis within one of the truth
+acq_segment_rules      the refused STARTs of a segment search in a row, then
+                       an accepted one on the last chip of a 10,230-chip
+                       memory code
+acq_memory_codes       a standard search over memory and LFSR codes
+                       together, one memory code wrapping the code memory's
+                       end, bit-exact and every placed signal found
+acq_capture_arm_edge   the ARM moved over 38 core cycles around the arrival
+                       of word ``64 B``. Each capture is complete with the
+                       exact snapshot or refused as late, and the outcome
+                       switches once
+acq_capture_gap_start  a gap ending just before word ``64 B`` (the capture
+                       starts exactly at ``512 B``), a gap over word ``64 B``
+                       and a gap inside the snapshot (aborted, with the
+                       word in the event)
+acq_dump_image         two snapshot dumps, the second wrapping a 200-record
+                       ring. Every point of the image against the capture
+                       formula on the plant's samples, event 17, the ring
+                       registers and interrupt bit 3, then a search checked
+                       by the NumPy model fed from the dumped image
+acq_dump_refused       every refused DUMP, ARM and START of the interface
+                       document, a disabled snapshot ring (128 dropped) and
+                       a ring of 65 records (64 written, 64 dropped)
+acq_dump_load          64 channels with measurements every block while 60
+                       dumps run back to back. No record of rings 0 to 2 is
+                       dropped, every measurement record lands within 50 µs
+                       of its epoch (24.08 µs at worst), at most eight
+                       snapshot bursts wait for their responses
+acq_handover           three satellites at 45 dB-Hz and an absent PRN at
+                       2.048 Msps (``D`` = 1). Software commits one channel
+                       per top peak in hardware loops, and each locks within
+                       300 ms in frequency, phase and code. The absent PRN
+                       must give no peak at 6 times the floor
+acq_handover_segment   an aided segment search of a 4,092-chip memory code
+                       (window 301 chips before the truth, two segments),
+                       then the commit from the top hypothesis locks within
+                       250 ms
 =====================  =======================================================
 
-The long runs gave these figures (seed 1). The search time runs from the
-last snapshot sample at the front-end port to the rise of ``irq_o[1]``.
+The long runs gave these figures in one run of ``make acq`` (seed 1). The
+search time runs from the last snapshot sample at the front-end port to
+the rise of ``irq_o[1]``.
 
 ==================================  ========================================  ==========  ======================
 Figure                              Result                                    Target      Measured by
@@ -380,25 +432,12 @@ detection at 40 dB-Hz               94 of 100 (missed), every search          95
                                     bit-exact                                             (acq_detect)
 ==================================  ========================================  ==========  ======================
 
-The detection figure misses its target. Every one of the 100 searches
-matched the NumPy model bit for bit, so the misses belong to the chain and
-its search grid rather than to the RTL, as the acquisition document's loss
-and detection study expects (96.5 % over 1,000 model trials, which reaches
-95 of 100 only about 86 % of the time). The misses were trials 1, 22, 23,
-47, 48 and 97, each with a top peak 4.3 to 6.2 times the floor at another
-cell. The 100 trials ran in six processes (75 in three runs that stopped at
-sample 2^24, where captures were refused as late, the case that
-``acq_index_wide`` repeats, and the
-other 25 in three runs of 9, 9 and 7), so their noise differs from a run of
-the current ``make acq``, which uses five runs of 20.
-
-Planned
--------
-
-These cases are not written yet, and are listed so that they are not
-lost: memory codes in a standard search; the segment search at the top
-level; handover from a search result to channels in hardware loops; the
-snapshot dump, once it is built.
+The detection figure misses its target, so ``make acq`` fails. Every one of
+the 100 searches matched the NumPy model bit for bit, so the misses belong
+to the chain and its search grid rather than to the RTL, as the acquisition
+document's loss and detection study expects (96.1 % over 4,000 model
+trials). The misses were trials 1, 20, 21, 27, 40 and 78, each with a top
+peak 4.7 to 5.6 times the floor at another cell.
 
 Formal proofs
 -------------
@@ -562,17 +601,35 @@ Mutants
 
 ``dv/mutants/draw.sh`` draws lines with ``shuf`` from each unit's files,
 half from control lines, and applies the first operator of a fixed list
-that fits. The table ``dv/mutants/mutants.tsv`` gives each row's old text,
-new text and the test that must catch it, and ``make mutants`` runs them
-on copies of the tree. The tracking path holds 20 of the 30 rows and the
-loop engine five (rows 21 to 25, all killed by ``tb_loop``); the
-acquisition engine's five are not drawn yet. Row 5 left the table when the
-find-first-set function moved into the package and its line was gone, and
-row 26 was drawn for the correlator in its place. Row 26, the reset value
-of a flop that is written before its only read, survived and is waived.
-Two rows first
-survived with the test drawn for their unit, a slot release on a dropped
-word (row 12) and the epoch compare of the timebase (row 15), and now name
-the tests that kill them. Row 10 is waived: it fell on the bookkeeping of
-an assertion, which is not part of the synthesized design. The draw now
-skips assertion sections.
+that fits. A line that is already in the table is not drawn again, so a
+later draw with the same seed does not repeat an earlier one. The table
+``dv/mutants/mutants.tsv`` gives each row's old text, new text and the
+test that must catch it, and ``make mutants`` runs them on copies of the
+tree. The tracking path holds 20 of the 30 rows, the loop engine five
+(rows 21 to 25, all killed by ``tb_loop``) and the acquisition engine five
+(rows 27 and 29 to 32). Row 5 left the table when the find-first-set
+function moved into the package and its line was gone, and row 26 was
+drawn for the correlator in its place. Row 26, the reset value of a flop
+that is written before its only read, survived and is waived. Two rows
+first survived with the test drawn for their unit, a slot release on a
+dropped word (row 12) and the epoch compare of the timebase (row 15), and
+now name the tests that kill them. Row 10 is waived: it fell on the
+bookkeeping of an assertion, which is not part of the synthesized design.
+The draw now skips assertion sections.
+
+The acquisition rows were drawn from every file of the engine except the
+generated FFT table package. Row 28 fell on a parameter check of the FFT
+delay line, and its mutant makes the check stop elaboration with ``$error``
+in every configuration that it used to accept. Slang refuses it in the lint
+step (``make lint``), but ``tb_fft`` built it with the error as a warning,
+ran all 36 cases and passed. The bench now stops on such an error, so the
+row does not build and left the table, and row 32 was drawn in its place.
+Row 30, the segment-count term of the segment START check, survived
+``acq_busy``, which tries SEGMENT only with two codes, and is killed by
+``acq_segment_refused``. Rows 27, 29 and 31 are killed by the tests drawn
+for them. Row 32 clears the flag that marks a word seen since the last front-end
+restart, so every word looks like the next one and no gap is found. It
+survived ``acq_capture_lost``, whose dropped words reach the capture in a
+burst and end it as too fast rather than on a gap, and is killed by
+``acq_capture_gap_start``, where a gap over word ``64 B`` must abort on
+the gap and not refuse the capture as late.

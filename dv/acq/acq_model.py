@@ -24,6 +24,7 @@ MIXER_AMPLITUDE = 127
 # Replica and code NCO
 RATE_FRACTION_BITS = 32
 REPLICA_SHIFT = 10
+REPLICA_LIMIT = 20
 
 # Scaling: mask bit b set shifts the b-th butterfly stage in data order right by one
 SIGNAL_SCHEDULE = 0b00000001111
@@ -269,8 +270,17 @@ def fft_inverse(re, im, schedule, probe=None):
 
 # Code spectrum, product, magnitude and sums
 
-def code_spectrum_fixed(replica, probe=None):
-    re = np.asarray(replica, dtype=np.int64) << REPLICA_SHIFT
+def replica_gain(decimation):
+    """Largest e with D 2^e at most REPLICA_LIMIT, and 0 above it."""
+    gain = 0
+    while gain < 4 and decimation << (gain + 1) <= REPLICA_LIMIT:
+        gain += 1
+    return gain
+
+
+def code_spectrum_fixed(replica, probe=None, decimation=DECIMATION):
+    """Forward FFT of the replica points, entered as r[m] 2^(10 + e)."""
+    re = np.asarray(replica, dtype=np.int64) << (REPLICA_SHIFT + replica_gain(decimation))
     return fft_forward(re, np.zeros_like(re), REPLICA_SCHEDULE, probe)
 
 

@@ -17,6 +17,9 @@ test: build run
 # The test sequences are inlined into one very large generated file, which
 # takes over ten minutes at -O2 and can exhaust memory. Files over 4 MB are
 # compiled at -O0 with the generated precompiled header, the rest at -O2.
+# Verilator's gate optimization is off because it took about seven of the
+# seven and a half minutes of verilation on this bench, and the tests run as
+# fast without it.
 VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 BIG_FLAGS = -I. -I$(VROOT)/include -I$(VROOT)/include/vltstd -I$(ROOT)/dv/model \
   -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=1 -DVM_TRACE=0 -DVM_TRACE_FST=0 \
@@ -26,11 +29,11 @@ BIG_FLAGS = -I. -I$(VROOT)/include -I$(VROOT)/include/vltstd -I$(ROOT)/dv/model 
 build:
 	mkdir -p $(OBJ)
 	cd $(ROOT) && $(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --output-split 20000 --top-module tb_top \
+	  --x-assign unique --x-initial unique -fno-gate --output-split 20000 --top-module tb_top \
 	  -f dv/tb_top/bench.f -CFLAGS "-O2 -I$(ROOT)/dv/model" --Mdir $(OBJ) -o Vtb_top
 	$(MAKE) -C $(OBJ) -f Vtb_top.mk Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
 	cd $(OBJ) && for f in $$(find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +4M); do \
-	  c++ $(BIG_FLAGS) -c $$(basename $$f) -o $$(basename $${f%.cpp}).o || exit 1; \
+	  $(OBJCACHE) c++ $(BIG_FLAGS) -c $$(basename $$f) -o $$(basename $${f%.cpp}).o || exit 1; \
 	done
 	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j 4
 

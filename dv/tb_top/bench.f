@@ -8,6 +8,7 @@ dv/tb/mgb_axi_if.sv
 dv/tb/mgb_axi_mem.sv
 dv/model/mgb_model_pkg.sv
 dv/tb_top/tb_top_pkg.sv
+dv/tb_top/tb_top_word_probe.sv
 dv/tb_top/tb_top.sv
 dv/sva/mgb_conservation_sva.sv
 dv/sva/mgb_visits_sva.sv

@@ -219,7 +219,11 @@ module tb_top;
   `include "tb_top_tests_record.svh"
   `include "tb_top_tests_host.svh"
   `include "tb_top_tests_acq.svh"
+  `include "tb_top_tests_dump.svh"
+  `include "tb_top_tests_segment.svh"
+  `include "tb_top_tests_acqmut.svh"
   `include "tb_top_tests_loop.svh"
+  `include "tb_top_tests_handover.svh"
   `include "tb_top_run.svh"
 
   // ---------------------------------------------------------------- test selection

@@ -412,7 +412,7 @@ task automatic set_epochs(bit enable, longint unsigned start, int unsigned perio
 endtask
 
 // ---------------------------------------------------------------- engine setup
-int unsigned ring_size_of[NumRings] = '{1024, 1024, 1024};
+int unsigned ring_size_of[NumRings] = '{1024, 1024, 1024, 0};
 
 // a ring of size zero is left disabled
 task automatic init_engine();

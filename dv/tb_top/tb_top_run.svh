@@ -42,6 +42,18 @@ task automatic run_test(string name);
     "acq_capture_busy": test_acq_capture_busy();
     "acq_index_wide": test_acq_index_wide();
     "acq_fe_restart": test_acq_fe_restart();
+    "acq_segment": test_acq_segment();
+    "acq_segment_rules": test_acq_segment_rules();
+    "acq_memory_codes": test_acq_memory_codes();
+    "acq_capture_arm_edge": test_acq_capture_arm_edge();
+    "acq_capture_gap_start": test_acq_capture_gap_start();
+    "acq_segment_refused": test_acq_segment_refused();
+    "acq_segment_accepted": test_acq_segment_accepted();
+    "acq_handover": test_acq_handover();
+    "acq_handover_segment": test_acq_handover_segment();
+    "acq_dump_image": test_acq_dump_image();
+    "acq_dump_refused": test_acq_dump_refused();
+    "acq_dump_load": test_acq_dump_load();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -578,7 +578,7 @@ task automatic test_registers();
 
   // unmapped addresses get DECERR for reads and writes
   unmapped = '{16'h001C, 16'h0028, 16'h002C, 16'h0054, 16'h00FC, 16'h010C, 16'h0124, 16'h0140, 16'h0264,
-               16'h0298, 16'h0360, 16'h0500, 16'h0900, 16'h1000, 16'h3FFC, 16'h8000, 16'hFFFC};
+               16'h0298, 16'h0380, 16'h0500, 16'h0900, 16'h1000, 16'h3FFC, 16'h8000, 16'hFFFC};
   foreach (unmapped[k]) begin
     reg_read(unmapped[k], value, AxilDecErr);
     reg_write(unmapped[k], 32'h0, AxilDecErr);

@@ -1,0 +1,208 @@
+#!/usr/bin/env python3
+"""Detection rate of candidate peak statistics on the same fixed-point searches."""
+
+import argparse
+import multiprocessing
+import sys
+import time
+from math import comb
+
+import numpy as np
+
+import acq_model as model
+from acq_study import circular_distance, data_flip, rng_bits
+
+# The tracker's first peak is the largest ranking value, the earliest among
+# equals, whatever the neighbour rule, so each statistic is judged on the
+# argmax of its grid in stream order. Every statistic sees the same searches.
+
+
+def right(grid):
+    return np.roll(grid, -1, axis=-1)
+
+
+def left(grid):
+    return np.roll(grid, 1, axis=-1)
+
+
+def cell_lags(grid):
+    return np.broadcast_to(np.arange(model.POINTS), grid.shape)
+
+
+def single(grid, blocks):
+    return grid, cell_lags(grid)
+
+
+def pair(grid, blocks):
+    following = right(grid)
+    lags = cell_lags(grid)
+    return grid + following, np.where(grid >= following, lags, (lags + 1) % model.POINTS)
+
+
+def pair_first(grid, blocks):
+    return grid + right(grid), cell_lags(grid)
+
+
+def weighted_neighbour(numerator, shift):
+    def statistic(grid, blocks):
+        larger = np.maximum(left(grid), right(grid))
+        return grid + ((numerator * larger) >> shift), cell_lags(grid)
+    return statistic
+
+
+def quarter_both(grid, blocks):
+    return grid + ((left(grid) + right(grid)) >> 2), cell_lags(grid)
+
+
+def single_or_pair(numerator, shift):
+    def statistic(grid, blocks):
+        larger = np.maximum(left(grid), right(grid))
+        return np.maximum(grid, (numerator * (grid + larger)) >> shift), cell_lags(grid)
+    return statistic
+
+
+def triple(grid, blocks):
+    return left(grid) + grid + right(grid), cell_lags(grid)
+
+
+def coherent_sum(blocks):
+    z_re, z_im = blocks
+    s_re = z_re + right(z_re)
+    s_im = z_im + right(z_im)
+    return ((s_re * s_re + s_im * s_im) >> 2).sum(axis=1)
+
+
+def coherent_pair(grid, blocks):
+    return coherent_sum(blocks), cell_lags(grid)
+
+
+def coherent_or_single(grid, blocks):
+    # With the matched replica, adjacent lags share half their noise, so
+    # z[t] + z[t + 1] has three times the noise power of z[t].
+    return np.maximum(3 * grid, coherent_sum(blocks)), cell_lags(grid)
+
+
+def half_with_bins(grid, blocks):
+    values, lags = weighted_neighbour(1, 1)(grid, blocks)
+    padded = np.pad(values, ((1, 1), (0, 0)))
+    return values + (np.maximum(padded[:-2], padded[2:]) >> 1), lags
+
+
+# name, statistic, and the hardware it needs besides the present engine
+# ("tracker": a few registers, a compare and an adder in the peak tracker)
+VARIANTS = [
+    ("single", single, "the present tracker: the cell alone"),
+    ("pair", pair, "cells t and t+1 summed, reported at the larger: tracker"),
+    ("pair_first", pair_first, "cells t and t+1 summed, reported at t: tracker"),
+    ("neighbour", weighted_neighbour(1, 0), "cell plus its larger lag neighbour: tracker"),
+    ("quarter", weighted_neighbour(1, 2), "cell plus 1/4 of the larger lag neighbour: tracker"),
+    ("three_eighths", weighted_neighbour(3, 3), "cell plus 3/8 of the larger lag neighbour: tracker"),
+    ("half", weighted_neighbour(1, 1), "cell plus 1/2 of the larger lag neighbour: tracker"),
+    ("five_eighths", weighted_neighbour(5, 3), "cell plus 5/8 of the larger lag neighbour: tracker"),
+    ("three_quarters", weighted_neighbour(3, 2), "cell plus 3/4 of the larger lag neighbour: tracker"),
+    ("quarter_both", quarter_both, "cell plus 1/4 of each lag neighbour: tracker"),
+    ("single_or_pair_5_8", single_or_pair(5, 3),
+     "larger of the cell and 5/8 of it plus its larger neighbour: tracker"),
+    ("single_or_pair_3_4", single_or_pair(3, 2),
+     "larger of the cell and 3/4 of it plus its larger neighbour: tracker"),
+    ("triple", triple, "cells t-1, t and t+1 summed: tracker"),
+    ("coherent", coherent_pair, "|z[t] + z[t+1]|^2 per block: magnitude stage and wider sums"),
+    ("coherent_or_single", coherent_or_single,
+     "larger of 3|z[t]|^2 and |z[t] + z[t+1]|^2, each summed: a second pair of sum RAMs"),
+    ("half_with_bins", half_with_bins,
+     "half, plus 1/2 of the larger bin neighbour: a 2,048-cell line RAM (reference only)"),
+]
+
+
+def first_peak(values, lags):
+    flat = np.argmax(values.reshape(-1))
+    found_bin, position = divmod(int(flat), model.POINTS)
+    return int(lags[found_bin, position]), found_bin
+
+
+def trial(arguments):
+    seed, index, cn0, shift = arguments
+    frequencies, words = model.standard_bins()
+    rng = np.random.default_rng([seed, index])
+    prn = int(rng.integers(1, 33))
+    doppler = float(rng.uniform(-10000.0, 10000.0))
+    phase = float(rng.uniform(0.0, 20 * model.CA_LENGTH))
+    code_i, code_q = model.front_end(rng, prn, cn0, doppler, phase)
+    lag, bin_index = model.true_cell(phase, doppler)
+    grid, stages = model.search_fixed(code_i, code_q, model.ca_code(prn), shift, words)
+    tracker = model.track_peaks(grid)
+    if first_peak(*single(grid, None)) != tracker.entries[0][1:]:
+        raise AssertionError(f"seed {seed} trial {index}: argmax {first_peak(*single(grid, None))} "
+                             f"differs from the tracker's first peak {tracker.entries[0]}")
+    hits = {}
+    found = {}
+    for name, statistic, _ in VARIANTS:
+        cell, found_bin = first_peak(*statistic(grid, stages["z"]))
+        hits[name] = circular_distance(cell, round(lag)) <= 1 and abs(found_bin - bin_index) <= 1
+        found[name] = (cell, found_bin)
+    return dict(seed=seed, trial=index, prn=prn, lag=lag, bin=bin_index,
+                lag_offset=abs(lag - round(lag)), bin_offset=doppler - frequencies[bin_index],
+                flip=data_flip(rng_bits(seed, index), phase, doppler), hits=hits, found=found)
+
+
+def pass_chance(rate, trials=100, needed=95):
+    return sum(comb(trials, k) * rate**k * (1.0 - rate)**(trials - k) for k in range(needed, trials + 1))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--trials", type=int, default=1000, help="trials per seed")
+    parser.add_argument("--seed", type=int, default=1, help="first seed")
+    parser.add_argument("--seeds", type=int, default=1, help="number of seeds, pooled")
+    parser.add_argument("--cn0", type=float, default=40.0)
+    parser.add_argument("--shift", type=int, default=2, help="requantization shift")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--misses", default="single,half", help="variants whose misses are listed")
+    args = parser.parse_args()
+
+    start = time.time()
+    seeds = list(range(args.seed, args.seed + args.seeds))
+    work = [(seed, index, args.cn0, args.shift) for seed in seeds for index in range(args.trials)]
+    with multiprocessing.Pool(args.jobs) as pool:
+        rows = pool.map(trial, work, chunksize=10)
+    total = len(rows)
+
+    print(f"peak statistics, fixed point: {args.trials} trials for each of seeds "
+          f"{', '.join(str(s) for s in seeds)} at {args.cn0:.1f} dB-Hz, requantization shift {args.shift}")
+    print("rate with its binomial standard error, hits per seed, trials gained and lost against the "
+          "present tracker, and the chance that 100 trials reach 95 at that rate")
+    baseline = np.array([r["hits"]["single"] for r in rows])
+    for name, _, hardware in VARIANTS:
+        hit = np.array([r["hits"][name] for r in rows])
+        rate = hit.mean()
+        error = np.sqrt(rate * (1.0 - rate) / total)
+        per_seed = "/".join(str(int(sum(r["hits"][name] for r in rows if r["seed"] == s))) for s in seeds)
+        gained = int((hit & ~baseline).sum())
+        lost = int((~hit & baseline).sum())
+        print(f"  {name:18s} {int(hit.sum()):5d} of {total} = {100.0 * rate:5.2f} % "
+              f"(se {100.0 * error:.2f} %), per seed {per_seed}, +{gained} -{lost}, "
+              f"pass {100.0 * pass_chance(rate):.0f} %; {hardware}")
+
+    print("misses by cause: lag more than 0.25 point off the grid, Doppler more than 125 Hz off a "
+          "bin centre, data-bit change inside the snapshot")
+    for name, _, _ in VARIANTS:
+        missed = [r for r in rows if not r["hits"][name]]
+        far_lag = sum(r["lag_offset"] > 0.25 for r in missed)
+        far_bin = sum(abs(r["bin_offset"]) > 125.0 for r in missed)
+        flip = sum(r["flip"] == "yes" for r in missed)
+        print(f"  {name:18s} {len(missed):4d} misses: lag {far_lag}, Doppler {far_bin}, data bit {flip}")
+
+    for name in [n for n in args.misses.split(",") if n]:
+        print(f"misses of {name}:")
+        for r in rows:
+            if not r["hits"][name]:
+                cell, found_bin = r["found"][name]
+                print(f"  seed {r['seed']} trial {r['trial']}: PRN {r['prn']}, lag {r['lag']:.2f} "
+                      f"bin {r['bin']} ({r['bin_offset']:+.0f} Hz off), data-bit flip {r['flip']}; "
+                      f"top peak lag {cell} bin {found_bin}")
+    print(f"time {time.time() - start:.0f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
