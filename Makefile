@@ -5,8 +5,8 @@
 # elab    Yosys elaboration of ELAB_LIST with top ELAB_TOP through read_slang,
 #         with the ASAP7 fakeram macros read as black boxes from FLOW_HOME.
 # test    Builds and runs every bench in BENCHES through the build and run
-#         targets of dv/<bench>/Makefile. build-<bench> and run-<bench> do
-#         one of them.
+#         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time.
+#         build-<bench> and run-<bench> do one of them.
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby.
 # synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
@@ -15,6 +15,9 @@
 #         floating point and the detection rate at 40 dB-Hz over ACQ_TRIALS
 #         seeded trials, requantized by ACQ_SHIFT. It takes a few minutes
 #         and runs outside CI.
+# acq-peaks  Detection rate of candidate peak statistics on the same
+#         fixed-point searches, ACQ_TRIALS trials for each of ACQ_SEEDS
+#         seeds from SEED, outside CI.
 # acq     Long top-level acquisition runs outside CI: the standard search of
 #         32 codes against 30 ms, 100 seeded detection trials at 40 dB-Hz
 #         (ACQ_JOBS runs at a time) and 64 channels at full load while a
@@ -42,11 +45,22 @@ BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_f
 
 FORMAL := $(wildcard formal/*.sby)
 
+# The benches' C++ goes through ccache when it is installed. A mutant copy
+# shares the cache of the tree it was made from, and paths are hashed
+# relative to the root of each tree, so the copy only compiles the objects
+# that its changed line reaches.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq jitter clean
+.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter clean
 
 all: lint test elab
 
@@ -69,24 +83,42 @@ elab:
 
 # Each bench folder has a Makefile with build and run targets. A run passes
 # when it exits with 0 and prints PASS or a count with no failure.
+# test-<bench> builds and runs one bench and writes its verdict to the file
+# result in its folder. The top-level bench starts first because its build
+# is the longest, and the verdicts are printed in the order of BENCHES.
+TEST_JOBS ?= 4
+TEST_ORDER := $(filter tb_top,$(BENCHES)) $(filter-out tb_top,$(BENCHES))
+
 test:
-	@mkdir -p $(BUILD_DIR)/tests; \
-	passed=0; failed=0; \
+	@rm -f $(foreach bench,$(BENCHES),$(abspath $(BUILD_DIR))/tests/$(bench)/result)
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix test-,$(TEST_ORDER)) || true
+	@passed=0; failed=0; \
 	for bench in $(BENCHES); do \
-	  dir=$(abspath $(BUILD_DIR))/tests/$$bench; mkdir -p $$dir; \
-	  if ! $(MAKE) --no-print-directory -C dv/$$bench BUILD_DIR=$$dir build > $$dir/build.log 2>&1; then \
-	    echo "FAIL $$bench (build, see $$dir/build.log)"; tail -n 20 $$dir/build.log; \
-	    failed=$$((failed + 1)); \
-	  elif $(MAKE) --no-print-directory -C dv/$$bench BUILD_DIR=$$dir SEED=$(SEED) run > $$dir/run.log 2>&1 && \
-	      grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$$' $$dir/run.log; then \
-	    echo "PASS $$bench: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1)"; \
-	    passed=$$((passed + 1)); \
+	  result=$(abspath $(BUILD_DIR))/tests/$$bench/result; \
+	  if [ ! -f $$result ]; then \
+	    echo "FAIL $$bench (no verdict)"; failed=$$((failed + 1)); \
 	  else \
-	    echo "FAIL $$bench (see $$dir/run.log)"; tail -n 30 $$dir/run.log; failed=$$((failed + 1)); \
+	    cat $$result; \
+	    if head -n 1 $$result | grep -q '^PASS '; then \
+	      passed=$$((passed + 1)); \
+	    else \
+	      failed=$$((failed + 1)); \
+	    fi; \
 	  fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+test-%:
+	@dir=$(abspath $(BUILD_DIR))/tests/$*; mkdir -p $$dir; \
+	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir build > $$dir/build.log 2>&1; then \
+	  { echo "FAIL $* (build, see $$dir/build.log)"; tail -n 20 $$dir/build.log; } > $$dir/result; \
+	elif $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir SEED=$(SEED) run > $$dir/run.log 2>&1 && \
+	    grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$$' $$dir/run.log; then \
+	  echo "PASS $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1)" > $$dir/result; \
+	else \
+	  { echo "FAIL $* (see $$dir/run.log)"; tail -n 30 $$dir/run.log; } > $$dir/result; \
+	fi
 
 build-%:
 	@mkdir -p $(BUILD_DIR)/tests/$*
@@ -130,6 +162,11 @@ acq-model:
 	python3 dv/acq/acq_study.py --trials $(ACQ_TRIALS) --seed $(SEED) --shift $(ACQ_SHIFT)
 
 ACQ_JOBS ?= 3
+ACQ_SEEDS ?= 4
+
+acq-peaks:
+	python3 dv/acq/peak_study.py --trials $(ACQ_TRIALS) --seed $(SEED) --seeds $(ACQ_SEEDS) \
+	  --shift $(ACQ_SHIFT) --jobs $(ACQ_JOBS)
 
 acq: build-tb_top
 	dv/acq/run_acq.sh $(abspath $(BUILD_DIR))/tests/tb_top/obj/Vtb_top $(abspath $(BUILD_DIR))/acq \

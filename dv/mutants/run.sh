@@ -19,6 +19,8 @@ if [ -z "${MUTANT_JOBS:-}" ] && [ "${mem_jobs:-0}" -lt "$jobs" ]; then
 fi
 units=" $* "
 mkdir -p "$work"
+# Copies share the compiler cache of this tree, which the tests may have filled
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -80,6 +82,12 @@ if [ "$waived" -gt 2 ]; then
   echo "more than two mutants waived"
   exit 1
 fi
+
+# Top-level rows go first because their builds are the longest
+ordered=$(mktemp)
+awk -F'\t' '$6 ~ /^tb_top:/' "$rows" > "$ordered"
+awk -F'\t' '$6 !~ /^tb_top:/' "$rows" >> "$ordered"
+mv "$ordered" "$rows"
 
 total=$(wc -l < "$rows")
 if [ "$total" -eq 0 ]; then

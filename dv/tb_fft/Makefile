@@ -18,9 +18,11 @@ RTL := $(ROOT)/rtl/prim/mgb_ram_sp.sv \
 BENCH := $(ROOT)/dv/tb_fft/tb_fft.sv
 CXX_SOURCES := $(ROOT)/dv/tb_fft/tb_fft_dpi.cpp
 
+# An elaboration $error of the design's own parameter checks stays fatal,
+# as it is in lint and synthesis
 VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module tb_fft \
                    --x-assign unique --x-initial unique \
-                   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+                   -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                    -CFLAGS "-O2 -std=c++17"
 
 .PHONY: all build vectors run test clean

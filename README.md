@@ -30,7 +30,7 @@ snapshot of the same sample stream.
                                          |      record arbiter <----------+
                                          |        |
  AXI4-Lite slave <-----------------------|--- host registers     record writer --> AXI4 master
- irq_o[3:0] <----------------------------|---                    (queue, 3 rings)
+ irq_o[3:0] <----------------------------|---                    (queue, 4 rings)
 ```
 
 ## Features
@@ -60,9 +60,11 @@ snapshot of the same sample stream.
   4 ms snapshot decimated to 2.048 Msps, with 2,048-point forward and
   inverse FFTs, four noncoherent blocks, the four largest peaks and the
   noise floor per code, and a segment search of long memory codes through a
-  window of hypotheses, reported in registers and event records.
-- Dump, measurement and event records in three memory rings through an
-  AXI4 master with 16 outstanding bursts, and interrupts.
+  window of hypotheses, reported in registers and event records. The
+  snapshot can be copied to a buffer in memory for software.
+- Dump, measurement and event records in three memory rings, and the
+  snapshot in a fourth, through an AXI4 master with 16 outstanding bursts,
+  and interrupts. Snapshot bursts go only when no record waits.
 
 The register map, ports and record layouts are in `doc/interface.rst`,
 the tracking arithmetic in `doc/specification.rst`, the loop engine in
@@ -79,11 +81,20 @@ make lint test elab
 ```
 
 `make lint` runs Verilator `-Wall` and slang on each build listed in
-`rtl/*.f`. `make test` builds and runs every testbench and ends with a
-count of passed and failed benches. `make elab` reads the whole design
-into Yosys and fails on a latch, a combinational loop, or an undriven or
-multiply driven net. CI then runs `make mutants`, which applies the rows of
-`dv/mutants/mutants.tsv`.
+`rtl/*.f`. `make test` builds and runs every testbench, four at a time
+(`TEST_JOBS`), and ends with a count of passed and failed benches.
+`make elab` reads the whole design into Yosys and fails on a latch, a
+combinational loop, or an undriven or multiply driven net. CI then runs
+`make mutants`, which applies the 30 one-line faults of
+`dv/mutants/mutants.tsv` to copies of the tree and runs the test named for
+each. Two rows are waived with their reasons, and the test plan gives the
+outcome of every row.
+
+CI installs ccache, and when it is present the testbenches' C++ is
+compiled through it, with the cache in the build folder. A mutant copy
+then compiles only the objects that its changed line reaches, so a
+top-level mutant is built in about a minute once `make test` has built the
+unchanged bench.
 
 Outside CI: `make formal` runs the SymbiYosys proofs, `make synth`
 synthesizes and times the full design with the stock OpenROAD flow on
@@ -108,57 +119,75 @@ OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`), and Python 3 with NumPy.
 | PLL phase jitter, 15 Hz loop, 45 dB-Hz | 0.02399 rad against 0.02195 rad of theory (ratio 1.093, statistical error 1.6 %) | within 20 % | `make jitter` (its run step; the target was not run end to end) |
 | DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | 0.003194 chip against 0.002870 chip of theory (ratio 1.113, statistical error 3.6 %) | within 20 % | `make jitter` (as above) |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,163 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
-| Detection at 40 dB-Hz, correct cell and bin within one | 94 of 100 seeded trials, all bit-exact against the NumPy model | at least 95 | `make acq` (`acq_detect`, run in six parts) |
+| Detection at 40 dB-Hz, correct cell and bin within one | 94 of 100 seeded trials, all bit-exact against the NumPy model | at least 95 | `make acq` (`acq_detect`) |
 | Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes) |
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
-| Synthesis, full size, slow corner, before placement | 489,037 cells, 107,282 µm², 20 macros | | `make synth` |
-| Worst setup slack, `clk_i` at 2.083 ns | +28 ps (acquisition code-spectrum read into its multiply; loop engine MAC operands +61 ps) | 0 or more | `make synth` |
-| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,765 ps | 0 or more | `make synth` |
+| Measurement records in memory after the epoch while snapshot dumps run back to back, 64 channels | 24.08 µs | within 50 µs | `make test` (tb_top `acq_dump_load`) |
+| Synthesis, full size, slow corner, before placement | 486,730 cells, 107,062 µm², 20 macros | | `make synth` |
+| Worst setup slack, `clk_i` at 2.083 ns | +31 ps (loop engine MAC operands; acquisition code-spectrum read into its multiply +114 ps) | 0 or more | `make synth` |
+| Worst setup slack, `fe_clk_i` at 24.414 ns | +16,049 ps | 0 or more | `make synth` |
 
 Every record of every test is compared bit for bit with the reference
 model, and every acquisition result with the NumPy model. The test plan is
-in `doc/test_plan.rst`. The acquisition figures come from runs of the
-`make acq` steps in parts; the target has not run end to end. The
-synthesis figures are for the design before the last capture fix (one
-2:1 select in front of the capture's index compares), which has not been
-synthesized.
+in `doc/test_plan.rst`. The acquisition figures come from one run of
+`make acq`, made on the design before the snapshot dump was added; the
+dump shares only the snapshot RAM's read port with the search, and a
+dump and a search never run together. The synthesis figures are for that
+same design; the snapshot dump and the later acquisition changes have
+not been synthesized.
 
 ## Known issues
 
-- Detection misses its target: 94 of 100 trials at 40 dB-Hz against 95.
-  The NumPy model gives 96.5 % over 1,000 trials in fixed point and
-  96.8 % in floating point (`make acq-model`), so the loss is in the
-  search grid (half a lag and half a bin) and in data-bit changes, not in
-  the RTL, which matches the model bit for bit. The plan's budget assumed
-  98.6 %.
+- Detection misses its target: 94 of 100 trials at 40 dB-Hz against 95
+  (`make acq`, which therefore fails). Every search matches the NumPy
+  model bit for bit, and the model gives 96.1 % over 4,000 trials in fixed
+  point (`make acq-peaks`), so the misses come from the search grid (half a
+  lag and half a bin) and data-bit changes. A second attempt tried ranking
+  values that add part of the neighbouring lag to each cell: the best that
+  fits in the peak tracker reaches 97.1 % (`make acq-peaks`), short of the
+  98.6 % that the plan's budget assumed, and would change the meaning of
+  the peak values, so the tracker keeps the cell value. The acquisition
+  document gives the study.
 - Failing tests, kept in the suite and listed in
   `dv/tb_top/known_failures.txt` so that they do not fail CI:
   `hw_epoch_edge` (the C/N0 estimate reads 37 to 41 dB-Hz for satellites
-  at 45 dB-Hz and 10 Hz Doppler) and `hw_data_bit` (with 4- and 5-period
+  at 45 dB-Hz and 10 Hz Doppler), `hw_data_bit` (with 4- and 5-period
   integrations that start off the bit edge, realignment cannot move the
-  boundaries, and the C/N0 estimate reads 33 to 40 dB-Hz at 50 dB-Hz).
-- Two capture faults were fixed after the top-level runs above: an ARM in
-  the cycle that a word was checked could refuse the capture as late, and
-  a start word right after a gap was dropped, so the snapshot began one
-  word late and reported complete. Only a bench outside the repository
-  shows them, and no top-level test reproduces either timing.
-- The acquisition engine's snapshot dump to a host buffer is not built;
-  the tests take the snapshot's samples from the front-end model instead.
-  The segment search has been checked bit for bit against the NumPy model
-  only in a bench outside the repository, and no test in the repository
-  runs it. Handover from a search result to hardware loops is not tested
-  at the top level.
+  boundaries, and the C/N0 estimate reads 33 to 40 dB-Hz at 50 dB-Hz) and
+  `pull_in_edge` (from 240 Hz the channels pull in with the whole-cycle
+  FLL but stay 0.1 to 0.25 cycle off while on the pull-in profile).
+- In `acq_handover` the absent PRN's largest cell is 5.90 times the noise
+  floor against the test's limit of 6, probably cross-correlation with the
+  three satellites present. Only seed 1 has run, and another seed may
+  cross the limit. Before the replica was scaled for small decimations,
+  the rounding of a weak replica spectrum put a false peak at lags 0 to 3
+  at `D` = 1. The model still shows PRN 30's largest noise cell at lags 0
+  to 3 more often than chance at `D` = 20 (2 of 150 noise runs against
+  about 0.3), which is not explained.
+- Not tested: an AXI error response on the snapshot ring, a core reset or
+  a front-end restart during a dump. The snapshot port's lowest priority is
+  seen only at the AXI port. At the top level a core-clock stall ends a
+  capture as too fast rather than on a gap, because the crossing releases
+  its words in a burst, and the ingest passes no word of the block in
+  which a gap ends, so some gap positions cannot be produced there.
+- Found by reading and not tested: a segment START loads the code length
+  from the signal table as it stands, while its check sees the table two
+  cycles earlier, so a signal-table write in those two cycles could give
+  the search another length until its first slice step reloads it.
+- `make mutants` counts any failure of the named test as a kill and does
+  not first run that test on the unchanged design. Benches other than
+  `tb_fft` build with Verilator's `-Wno-fatal`, so a mutant of another
+  elaboration check would build there.
 - `make formal`: the crossing proof passes (about 1.5 minutes). The
   sample-conservation and scheduler-progress harnesses pass their bounded
   checks of 40 cycles and their covers, but 40 cycles do not reach a whole
   block, and the unbounded proofs time out after 45 minutes, so the target
   fails. The same properties run as assertions in the top-level tests.
-- `make pnr` has not been run. At about 489,000 cells the design must be
+- `make pnr` has not been run. At about 487,000 cells the design must be
   laid out unit by unit or at reduced sizes. The slack before placement is
-  thin (+28 ps), so layout will need the tightest paths pipelined further.
-- Coverage is not measured yet, and the acquisition engine's share of the
-  mutants has not been drawn (26 rows now, two of them waived).
+  thin (+31 ps), so layout will need the tightest paths pipelined further.
+- Coverage is not measured yet.
 - Found by reading and not tested: the commit-pending bit of CHAN_STATUS
   may drop for one cycle while a commit is applied, and a second
   front-end restart that arrives while the first restart is still queued
@@ -167,5 +196,10 @@ synthesized.
 - The third-order PLL profile is tested only from small errors; from a
   240 Hz start it slips for hundreds of milliseconds.
 - `mgb_host.sv` is about 1,000 lines, past the 600-line guide.
-- CI takes longer than its ten-minute aim, mostly in the top-level tests
-  and the mutants.
+- `make lint test elab` took 13 minutes against its ten-minute aim, and
+  the whole of `.ci/run` 33 minutes against half an hour, on an 8-core
+  machine shared with other builds, with the mutants run one at a time
+  (`MUTANT_JOBS=1`) and before the acquisition rows were added. The test
+  step is the top-level bench's build and then its run, about six minutes
+  each under that load. CI's default of three mutants at a time has not
+  been timed end to end.
