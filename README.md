@@ -196,10 +196,8 @@ not been synthesized.
 - The third-order PLL profile is tested only from small errors; from a
   240 Hz start it slips for hundreds of milliseconds.
 - `mgb_host.sv` is about 1,000 lines, past the 600-line guide.
-- `make lint test elab` took 13 minutes against its ten-minute aim, and
-  the whole of `.ci/run` 33 minutes against half an hour, on an 8-core
-  machine shared with other builds, with the mutants run one at a time
-  (`MUTANT_JOBS=1`) and before the acquisition rows were added. The test
-  step is the top-level bench's build and then its run, about six minutes
-  each under that load. CI's default of three mutants at a time has not
-  been timed end to end.
+- `.ci/run` took 19 minutes 24 seconds on a clean clone on an 8-core
+  machine, inside the half hour that the requirements aim at. Its first
+  part, `make lint test elab`, took about 11.5 minutes against its
+  ten-minute aim: the top-level bench's build and then its run are most
+  of it.
