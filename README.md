@@ -124,18 +124,17 @@ OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`), and Python 3 with NumPy.
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Measurement records in memory after the epoch while snapshot dumps run back to back, 64 channels | 24.08 µs | within 50 µs | `make test` (tb_top `acq_dump_load`) |
-| Synthesis, full size, slow corner, before placement | 486,730 cells, 107,062 µm², 20 macros | | `make synth` |
-| Worst setup slack, `clk_i` at 2.083 ns | +31 ps (loop engine MAC operands; acquisition code-spectrum read into its multiply +114 ps) | 0 or more | `make synth` |
-| Worst setup slack, `fe_clk_i` at 24.414 ns | +16,049 ps | 0 or more | `make synth` |
+| Synthesis, full size, slow corner, before placement | 495,086 cells, 108,246 µm², 20 macros | | `make synth` |
+| Worst setup slack, `clk_i` at 2.083 ns | +64 ps (loop engine MAC operands; acquisition code-spectrum read into its multiply +147 ps) | 0 or more | `make synth` |
+| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,773 ps | 0 or more | `make synth` |
 
 Every record of every test is compared bit for bit with the reference
 model, and every acquisition result with the NumPy model. The test plan is
 in `doc/test_plan.rst`. The acquisition figures come from one run of
 `make acq`, made on the design before the snapshot dump was added; the
 dump shares only the snapshot RAM's read port with the search, and a
-dump and a search never run together. The synthesis figures are for that
-same design; the snapshot dump and the later acquisition changes have
-not been synthesized.
+dump and a search never run together. The synthesis figures are for the
+design as it stands.
 
 ## Known issues
 
@@ -184,9 +183,9 @@ not been synthesized.
   checks of 40 cycles and their covers, but 40 cycles do not reach a whole
   block, and the unbounded proofs time out after 45 minutes, so the target
   fails. The same properties run as assertions in the top-level tests.
-- `make pnr` has not been run. At about 487,000 cells the design must be
+- `make pnr` has not been run. At about 495,000 cells the design must be
   laid out unit by unit or at reduced sizes. The slack before placement is
-  thin (+31 ps), so layout will need the tightest paths pipelined further.
+  thin (+64 ps), so layout will need the tightest paths pipelined further.
 - Coverage is not measured yet.
 - Found by reading and not tested: the commit-pending bit of CHAN_STATUS
   may drop for one cycle while a commit is applied, and a second
