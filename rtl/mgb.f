@@ -27,6 +27,11 @@ rtl/host/mgb_host_signals.sv
 rtl/host/mgb_host_profiles.sv
 rtl/host/mgb_host_code_mem.sv
 rtl/host/mgb_host_acq.sv
+rtl/host/mgb_host_write.sv
+rtl/host/mgb_host_stage.sv
+rtl/host/mgb_host_time.sv
+rtl/host/mgb_host_rings.sv
+rtl/host/mgb_host_channels.sv
 rtl/host/mgb_host.sv
 rtl/record/mgb_record_ring.sv
 rtl/record/mgb_record_beats.sv

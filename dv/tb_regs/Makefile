@@ -20,6 +20,11 @@ SOURCES := \
   $(ROOT)/rtl/host/mgb_host_code_mem.sv \
   $(ROOT)/rtl/host/mgb_host_acq.sv \
   $(ROOT)/rtl/host/mgb_host_axil.sv \
+  $(ROOT)/rtl/host/mgb_host_write.sv \
+  $(ROOT)/rtl/host/mgb_host_stage.sv \
+  $(ROOT)/rtl/host/mgb_host_time.sv \
+  $(ROOT)/rtl/host/mgb_host_rings.sv \
+  $(ROOT)/rtl/host/mgb_host_channels.sv \
   $(ROOT)/rtl/host/mgb_host.sv \
   $(ROOT)/dv/tb/mgb_axil_if.sv \
   $(ROOT)/dv/tb/mgb_axil_bfm.sv \

@@ -1,12 +1,12 @@
 // Host interface: AXI4-Lite registers, channel staging and interrupts
 //
 // The slave channels sit in mgb_host_axil, which hands us one write and one
-// read at a time. A write is decoded in its first cycle and applied in the
-// second; commits, commands, loop-mode changes, pulse settings and
-// code-memory accesses then wait for their unit before the B response. A
-// read is decoded in its first cycle and its data is selected in the second,
-// so a read and a write taken in the same cycle always see the register
-// value from before the write.
+// read at a time. The write sequencer decodes a write in its first cycle and
+// has the register groups apply it in the second; commits, commands,
+// loop-mode changes, pulse settings and code-memory accesses then wait for
+// their unit before the B response. A read is decoded in its first cycle and
+// its data is selected in the second, so a read and a write taken in the same
+// cycle always see the register value from before the write.
 module mgb_host #(
     parameter mgb_pkg::mgb_cfg_t Cfg = mgb_pkg::MgbDefaultCfg,
     parameter type axil_req_t = mgb_pkg::mgb_axil_req_t,
@@ -104,58 +104,13 @@ module mgb_host #(
   localparam int unsigned NumChannels = Cfg.NumChannels;
   localparam int unsigned NumSignals = Cfg.NumSignals;
   localparam int unsigned CodeMemHostWords = Cfg.CodeMemWords * (CodeMemWordWidth / 32);
-  localparam int unsigned CfgUsedBits = SignalWidth + IntCountWidth + NumTaps * TapOffsetWidth +
-      2 * LfsrWidth + CodeMemAddrWidth + ProfileWidth + 1;
-  localparam logic [255:0] CfgUsedMask = {{(256 - CfgUsedBits) {1'b0}}, {CfgUsedBits{1'b1}}};
 
-  // Register storage
+  // Global registers
   logic stop_q;
   logic [31:0] irq_status;
   logic [31:0] irq_enable_q;
   logic [31:0] sample_hi_q;
   logic [BlockHiWidth-1:0] block_hi_q;
-  logic [SampleIndexWidth-1:0] pulse_target_q;
-  logic [31:0] pulse_width_q;
-  logic [31:0] pulse_period_q;
-  logic pulse_enable_q;
-  logic [SampleIndexWidth-1:0] epoch_start_q;
-  logic [31:0] epoch_period_q;
-  logic [31:0] stage_cfg_q[8];
-  mgb_track_t stage_track_q;
-  logic [BlockIndexWidth-1:0] commit_block_q;
-  logic [CarrierRateWidth-1:0] cmd_carrier_rate_q;
-  logic [CodeRateWidth-1:0] cmd_code_rate_q;
-  logic [BlockIndexWidth-1:0] cmd_block_q;
-  logic [NumRings-1:0] ring_enable_q;
-  logic [MemAddrWidth-1:RingBaseLoShift] ring_base_q[NumRings];
-  logic [RingIndexWidth:0] ring_size_q[NumRings];
-  logic [RingIndexWidth-1:0] ring_read_q[NumRings];
-  logic [CommitStatusWidth-1:0] commits_in_use_q;
-
-  // Staged commit
-  mgb_chan_cfg_t stage_cfg;
-  logic [NumTaps-1:0] tap_out_of_range;
-  logic commit_invalid;
-
-  always_comb begin
-    stage_cfg = mgb_chan_cfg_t'({
-      stage_cfg_q[7],
-      stage_cfg_q[6],
-      stage_cfg_q[5],
-      stage_cfg_q[4],
-      stage_cfg_q[3],
-      stage_cfg_q[2],
-      stage_cfg_q[1],
-      stage_cfg_q[0]
-    });
-    for (int t = 0; t < NumTaps; t++) begin
-      tap_out_of_range[t] = stage_cfg.tap_offset[t] > tap_offset_t'(TapOffsetLimit) ||
-          stage_cfg.tap_offset[t] < -tap_offset_t'(TapOffsetLimit);
-    end
-  end
-
-  assign commit_invalid = stage_cfg.int_periods == '0 || stage_track_q.int_count == '0 ||
-      stage_track_q.int_count > stage_cfg.int_periods || |tap_out_of_range;
 
   // AXI4-Lite channels
   logic wr_start;
@@ -252,414 +207,184 @@ module mgb_host #(
       .reg_rsp_i      (acq_rsp_i)
   );
 
-  // Write path
-  typedef enum logic [3:0] {
-    WrIdle,
-    WrExec,
-    WrCommit,
-    WrCommitRsp,
-    WrCmd,
-    WrCmdRsp,
-    WrMode,
-    WrModeRsp,
-    WrCodeMem,
-    WrPulse,
-    WrAcq
-  } wr_state_e;
-
-  wr_state_e wr_state_q;
-  wr_state_e wr_state_d;
-  target_e wr_target;
-  target_e wr_target_q;
-  access_e wr_access;
-  logic [1:0] wr_check;
-  logic [1:0] wr_resp_q;
+  // Write sequencer
   logic wr_apply;
-  logic [4:0] wr_reg;
-  logic [2:0] wr_ring;
-  logic wr_ring_enabled;
-  logic [ChannelWidth-1:0] wr_channel;
+  target_e wr_target_q;
+  logic commit_invalid;
+  logic [31:0] epoch_period;
+  logic [NumRings-1:0] ring_enable;
+  mgb_commit_op_e commit_op;
+  logic [ChannelWidth-1:0] commit_channel;
+  logic commit_start;
+  logic [ChannelWidth-1:0] cmd_channel;
+  logic cmd_next_visit;
 
-  assign wr_reg = {wr_addr[4:2], 2'b00};
-  assign wr_target = decode(wr_addr[15:2], NumChannels, NumSignals, CodeMemHostWords);
-  assign wr_access = access (wr_target, wr_reg);
-  assign wr_ring = wr_addr[7:5];
-  assign wr_channel = wr_data[ChannelWidth-1:0];
-  assign wr_ring_enabled = 32'(wr_ring) < NumRings && ring_enable_q[wr_ring[1:0]];
+  mgb_host_write #(
+      .Cfg         (Cfg),
+      .commit_rsp_t(commit_rsp_t),
+      .cmd_rsp_t   (cmd_rsp_t),
+      .mode_req_t  (mode_req_t),
+      .mode_rsp_t  (mode_rsp_t)
+  ) u_write (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wr_start_i        (wr_start),
+      .wr_addr_i         (wr_addr),
+      .wr_data_i         (wr_data),
+      .wr_strb_i         (wr_strb),
+      .wr_done_o         (wr_done),
+      .wr_resp_o         (wr_resp),
+      .apply_o           (wr_apply),
+      .target_o          (wr_target_q),
+      .commit_invalid_i  (commit_invalid),
+      .epoch_period_i    (epoch_period),
+      .ring_enable_i     (ring_enable),
+      .commit_req_valid_o(commit_req_valid_o),
+      .commit_req_ready_i(commit_req_ready_i),
+      .commit_op_o       (commit_op),
+      .commit_channel_o  (commit_channel),
+      .commit_start_o    (commit_start),
+      .commit_rsp_valid_i(commit_rsp_valid_i),
+      .commit_rsp_i      (commit_rsp_i),
+      .cmd_req_valid_o   (cmd_req_valid_o),
+      .cmd_req_ready_i   (cmd_req_ready_i),
+      .cmd_channel_o     (cmd_channel),
+      .cmd_next_visit_o  (cmd_next_visit),
+      .cmd_rsp_valid_i   (cmd_rsp_valid_i),
+      .cmd_rsp_i         (cmd_rsp_i),
+      .mode_req_valid_o  (mode_req_valid_o),
+      .mode_req_ready_i  (mode_req_ready_i),
+      .mode_req_o        (mode_req_o),
+      .mode_rsp_valid_i  (mode_rsp_valid_i),
+      .mode_rsp_i        (mode_rsp_i),
+      .pulse_valid_o     (pulse_valid_o),
+      .pulse_ready_i     (pulse_ready_i),
+      .cm_want_o         (wr_cm_want),
+      .cm_done_i         (cm_rsp_write),
+      .acq_want_o        (wr_acq_want),
+      .acq_done_i        (acq_write_done),
+      .acq_resp_i        (acq_write_resp)
+  );
 
-  // Access checks, all from flops
-  always_comb begin
-    wr_check = AxiOkay;
-    if (wr_target == TgtNone) begin
-      wr_check = AxiDecErr;
-    end else if (wr_target != TgtCodeMem && wr_strb != 4'hF) begin
-      wr_check = AxiSlvErr;
-    end else if (wr_access == AccessReadOnly) begin
-      wr_check = AxiSlvErr;
-    end else begin
-      unique case (wr_target)
-        TgtCommit: begin
-          if (commit_invalid || 32'(wr_channel) >= NumChannels) wr_check = AxiSlvErr;
-        end
-        TgtCmdIssue, TgtLoopMode: begin
-          if (32'(wr_channel) >= NumChannels) wr_check = AxiSlvErr;
-        end
-        TgtEpochCtrl: begin
-          if (wr_data[EpochEnableBit] && epoch_period_q < EpochMinPeriod) wr_check = AxiSlvErr;
-        end
-        TgtRing: begin
-          // Disabling an enabled ring stays legal, or it could never be stopped
-          if (wr_ring_enabled && (wr_reg == RingBaseLo[4:0] ||
-                                  wr_reg == RingBaseHi[4:0] ||
-                                  wr_reg == RingSize[4:0] ||
-                                  (wr_reg == RingCtrl[4:0] && wr_data[RingEnableBit]))) begin
-            wr_check = AxiSlvErr;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
+  // Read path state
+  typedef enum logic [1:0] {
+    RdIdle,
+    RdSelect,
+    RdCodeMem,
+    RdAcq
+  } rd_state_e;
 
-  assign wr_apply = wr_state_q == WrExec && wr_resp_q == AxiOkay;
+  rd_state_e rd_state_q;
+  target_e rd_target_q;
 
-  // Write sequencing
-  logic commit_valid_q;
-  mgb_commit_op_e commit_op_q;
-  logic [ChannelWidth-1:0] commit_channel_q;
-  logic commit_start_q;
-  logic cmd_valid_q;
-  logic [ChannelWidth-1:0] cmd_channel_q;
-  logic cmd_next_visit_q;
-  logic mode_valid_q;
-  logic [ChannelWidth-1:0] mode_channel_q;
-  logic mode_hw_loop_q;
-  logic pulse_valid_q;
-  logic commit_refused;
-  logic cmd_refused;
-  logic mode_refused;
+  // Staging, commit and command registers
+  logic [31:0] rd_stage;
 
-  assign commit_refused = commit_rsp_i.status == RspRefused;
-  assign cmd_refused = cmd_rsp_i.status == RspRefused;
-  assign mode_refused = mode_rsp_i.status == RspRefused;
+  mgb_host_stage #(
+      .commit_req_t(commit_req_t),
+      .cmd_req_t   (cmd_req_t)
+  ) u_stage (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_i         (wr_apply),
+      .write_target_i  (wr_target_q),
+      .write_word_i    (wr_addr[4:2]),
+      .write_data_i    (wr_data),
+      .read_target_i   (rd_target_q),
+      .read_word_i     (rd_addr[4:2]),
+      .read_data_o     (rd_stage),
+      .commit_invalid_o(commit_invalid),
+      .commit_op_i     (commit_op),
+      .commit_channel_i(commit_channel),
+      .commit_start_i  (commit_start),
+      .commit_req_o    (commit_req_o),
+      .cmd_channel_i   (cmd_channel),
+      .cmd_next_visit_i(cmd_next_visit),
+      .cmd_req_o       (cmd_req_o)
+  );
 
-  always_comb begin
-    wr_state_d = wr_state_q;
-    wr_done    = 1'b0;
-    wr_resp    = AxiOkay;
-    unique case (wr_state_q)
-      WrIdle: begin
-        if (wr_start) wr_state_d = WrExec;
-      end
-      WrExec: begin
-        wr_done    = 1'b1;
-        wr_resp    = wr_resp_q;
-        wr_state_d = WrIdle;
-        if (wr_resp_q == AxiOkay) begin
-          unique case (wr_target_q)
-            TgtCommit: begin
-              wr_done    = 1'b0;
-              wr_state_d = WrCommit;
-            end
-            TgtCommitCancel: begin
-              if (32'(wr_channel) < NumChannels) begin
-                wr_done    = 1'b0;
-                wr_state_d = WrCommit;
-              end
-            end
-            TgtCmdIssue: begin
-              wr_done    = 1'b0;
-              wr_state_d = WrCmd;
-            end
-            TgtLoopMode: begin
-              wr_done    = 1'b0;
-              wr_state_d = WrMode;
-            end
-            TgtCodeMem: begin
-              wr_done    = 1'b0;
-              wr_state_d = WrCodeMem;
-            end
-            TgtAcq: begin
-              wr_done    = 1'b0;
-              wr_state_d = WrAcq;
-            end
-            TgtPulseCtrl: begin
-              if (pulse_ready_i) begin
-                wr_done    = 1'b0;
-                wr_state_d = WrPulse;
-              end else begin
-                wr_resp = AxiSlvErr;
-              end
-            end
-            default: ;
-          endcase
-        end
-      end
-      WrCommit, WrCommitRsp: begin
-        if (commit_rsp_valid_i && (wr_state_q == WrCommitRsp || commit_req_ready_i)) begin
-          wr_done    = 1'b1;
-          wr_resp    = commit_refused ? AxiSlvErr : AxiOkay;
-          wr_state_d = WrIdle;
-        end else if (wr_state_q == WrCommit && commit_req_ready_i) begin
-          wr_state_d = WrCommitRsp;
-        end
-      end
-      WrCmd, WrCmdRsp: begin
-        if (cmd_rsp_valid_i && (wr_state_q == WrCmdRsp || cmd_req_ready_i)) begin
-          wr_done    = 1'b1;
-          wr_resp    = cmd_refused ? AxiSlvErr : AxiOkay;
-          wr_state_d = WrIdle;
-        end else if (wr_state_q == WrCmd && cmd_req_ready_i) begin
-          wr_state_d = WrCmdRsp;
-        end
-      end
-      WrMode, WrModeRsp: begin
-        if (mode_rsp_valid_i && (wr_state_q == WrModeRsp || mode_req_ready_i)) begin
-          wr_done    = 1'b1;
-          wr_resp    = mode_refused ? AxiSlvErr : AxiOkay;
-          wr_state_d = WrIdle;
-        end else if (wr_state_q == WrMode && mode_req_ready_i) begin
-          wr_state_d = WrModeRsp;
-        end
-      end
-      WrCodeMem: begin
-        if (cm_rsp_write) begin
-          wr_done    = 1'b1;
-          wr_state_d = WrIdle;
-        end
-      end
-      WrPulse: begin
-        if (pulse_ready_i) begin
-          wr_done    = 1'b1;
-          wr_state_d = WrIdle;
-        end
-      end
-      WrAcq: begin
-        if (acq_write_done) begin
-          wr_done    = 1'b1;
-          wr_resp    = acq_write_resp;
-          wr_state_d = WrIdle;
-        end
-      end
-      default: wr_state_d = WrIdle;
-    endcase
-  end
+  // Pulse and epoch registers
+  logic [31:0] rd_time;
 
-  assign wr_cm_want  = wr_state_q == WrCodeMem;
-  assign wr_acq_want = wr_state_q == WrAcq;
+  mgb_host_time u_time (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (wr_apply),
+      .write_target_i (wr_target_q),
+      .write_data_i   (wr_data),
+      .read_target_i  (rd_target_q),
+      .read_data_o    (rd_time),
+      .pulse_ready_i  (pulse_ready_i),
+      .pulse_cfg_o    (pulse_cfg_o),
+      .epoch_load_o   (epoch_load_o),
+      .epoch_stop_o   (epoch_stop_o),
+      .epoch_cfg_o    (epoch_cfg_o),
+      .epoch_period_o (epoch_period),
+      .epoch_enabled_i(epoch_enabled_i)
+  );
 
+  // Ring registers
+  logic [31:0] rd_ring;
+
+  mgb_host_rings u_rings (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (wr_apply),
+      .write_ring_i (wr_target_q == TgtRing),
+      .write_index_i(wr_addr[6:5]),
+      .write_reg_i  ({wr_addr[4:2], 2'b00}),
+      .write_data_i (wr_data),
+      .read_ring_i  (rd_target_q == TgtRing),
+      .read_index_i (rd_addr[6:5]),
+      .read_reg_i   ({rd_addr[4:2], 2'b00}),
+      .read_data_o  (rd_ring),
+      .enable_o     (ring_enable),
+      .ring_cfg_o   (ring_cfg_o),
+      .ring_status_i(ring_status_i),
+      .ring_halt_i  (ring_halt_i),
+      .drops_clear_o(ring_drops_clear_o)
+  );
+
+  // Global register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_state_q       <= WrIdle;
-      wr_target_q      <= TgtNone;
-      wr_resp_q        <= AxiOkay;
-      commit_valid_q   <= 1'b0;
-      commit_op_q      <= CommitAdd;
-      commit_channel_q <= '0;
-      commit_start_q   <= 1'b0;
-      cmd_valid_q      <= 1'b0;
-      cmd_channel_q    <= '0;
-      cmd_next_visit_q <= 1'b0;
-      mode_valid_q     <= 1'b0;
-      mode_channel_q   <= '0;
-      mode_hw_loop_q   <= 1'b0;
-      pulse_valid_q    <= 1'b0;
+      stop_q       <= 1'b0;
+      irq_enable_q <= '0;
     end else begin
-      wr_state_q <= wr_state_d;
-      if (wr_start) begin
-        wr_target_q <= wr_target;
-        wr_resp_q   <= wr_check;
-      end
-      if (wr_apply && (wr_target_q == TgtCommit || wr_target_q == TgtCommitCancel) &&
-          wr_state_d == WrCommit) begin
-        commit_valid_q   <= 1'b1;
-        commit_op_q      <= wr_target_q == TgtCommit ? CommitAdd : CommitCancel;
-        commit_channel_q <= wr_channel;
-        commit_start_q   <= wr_target_q == TgtCommit && wr_data[CommitStartBit];
-      end else if (commit_req_ready_i) begin
-        commit_valid_q <= 1'b0;
-      end
-      if (wr_apply && wr_target_q == TgtCmdIssue) begin
-        cmd_valid_q      <= 1'b1;
-        cmd_channel_q    <= wr_channel;
-        cmd_next_visit_q <= wr_data[CmdNextVisitBit];
-      end else if (cmd_req_ready_i) begin
-        cmd_valid_q <= 1'b0;
-      end
-      if (wr_apply && wr_target_q == TgtLoopMode) begin
-        mode_valid_q   <= 1'b1;
-        mode_channel_q <= wr_channel;
-        mode_hw_loop_q <= wr_data[LoopModeHwBit];
-      end else if (mode_req_ready_i) begin
-        mode_valid_q <= 1'b0;
-      end
-      if (wr_apply && wr_target_q == TgtPulseCtrl && pulse_ready_i) begin
-        pulse_valid_q <= 1'b1;
-      end else if (pulse_ready_i) begin
-        pulse_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Requests to the correlator and timebase
-  always_comb begin
-    commit_req_o         = '0;
-    commit_req_o.op      = commit_op_q;
-    commit_req_o.channel = commit_channel_q;
-    commit_req_o.start   = commit_start_q;
-    commit_req_o.target  = commit_block_q;
-    commit_req_o.cfg     = stage_cfg;
-    commit_req_o.track   = stage_track_q;
-  end
-
-  always_comb begin
-    cmd_req_o              = '0;
-    cmd_req_o.channel      = cmd_channel_q;
-    cmd_req_o.carrier_rate = cmd_carrier_rate_q;
-    cmd_req_o.code_rate    = cmd_code_rate_q;
-    cmd_req_o.target       = cmd_block_q;
-    cmd_req_o.next_visit   = cmd_next_visit_q;
-  end
-
-  always_comb begin
-    mode_req_o         = '0;
-    mode_req_o.channel = mode_channel_q;
-    mode_req_o.hw_loop = mode_hw_loop_q;
-  end
-
-  assign commit_req_valid_o = commit_valid_q;
-  assign cmd_req_valid_o = cmd_valid_q;
-  assign mode_req_valid_o = mode_valid_q;
-  assign pulse_valid_o = pulse_valid_q;
-
-  always_comb begin
-    pulse_cfg_o        = '0;
-    pulse_cfg_o.enable = pulse_enable_q;
-    pulse_cfg_o.target = pulse_target_q;
-    pulse_cfg_o.width  = pulse_width_q;
-    pulse_cfg_o.period = pulse_period_q;
-    epoch_cfg_o        = '0;
-    epoch_cfg_o.start  = epoch_start_q;
-    epoch_cfg_o.period = epoch_period_q;
-  end
-
-  // Register writes
-  logic [NumChannels-1:0] chan_error_clear_q;
-  logic [NumRings-1:0] ring_drops_clear_q;
-  logic epoch_load_q;
-  logic epoch_stop_q;
-  logic [NumChannels-1:0] chan_error_clear_next;
-
-  always_comb begin
-    for (int c = 0; c < NumChannels; c++) begin
-      chan_error_clear_next[c] = wr_apply && wr_data[c%32] &&
-          wr_target_q == (c < 32 ? TgtChanErrorLo : TgtChanErrorHi);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stop_q             <= 1'b0;
-      irq_enable_q       <= '0;
-      pulse_target_q     <= '0;
-      pulse_width_q      <= '0;
-      pulse_period_q     <= '0;
-      pulse_enable_q     <= 1'b0;
-      epoch_start_q      <= '0;
-      epoch_period_q     <= '0;
-      stage_cfg_q        <= '{default: '0};
-      stage_track_q      <= '0;
-      commit_block_q     <= '0;
-      cmd_carrier_rate_q <= '0;
-      cmd_code_rate_q    <= '0;
-      cmd_block_q        <= '0;
-      ring_enable_q      <= '0;
-      ring_base_q        <= '{default: '0};
-      ring_size_q        <= '{default: '0};
-      ring_read_q        <= '{default: '0};
-      chan_error_clear_q <= '0;
-      ring_drops_clear_q <= '0;
-      epoch_load_q       <= 1'b0;
-      epoch_stop_q       <= 1'b0;
-    end else begin
-      chan_error_clear_q <= chan_error_clear_next;
-      ring_drops_clear_q <= '0;
-      epoch_load_q       <= 1'b0;
-      epoch_stop_q       <= 1'b0;
       if (wr_apply) begin
         unique case (wr_target_q)
           TgtCtrl: stop_q <= wr_data[CtrlStopBit];
           TgtIrqEnable: irq_enable_q <= wr_data & IrqUsedMask;
-          TgtPulseTargetLo: pulse_target_q[31:0] <= wr_data;
-          TgtPulseTargetHi: pulse_target_q[63:32] <= wr_data;
-          TgtPulseWidth: pulse_width_q <= wr_data;
-          TgtPulsePeriod: pulse_period_q <= wr_data;
-          TgtPulseCtrl: if (pulse_ready_i) pulse_enable_q <= wr_data[PulseEnableBit];
-          TgtEpochStartLo: epoch_start_q[31:0] <= wr_data;
-          TgtEpochStartHi: epoch_start_q[63:32] <= wr_data;
-          TgtEpochPeriod: epoch_period_q <= wr_data;
-          TgtEpochCtrl: begin
-            epoch_load_q <= wr_data[EpochEnableBit];
-            epoch_stop_q <= !wr_data[EpochEnableBit];
-          end
-          TgtStageCfg: stage_cfg_q[wr_addr[4:2]] <= wr_data & CfgUsedMask[32*wr_addr[4:2]+:32];
-          TgtStageCodeIndex: stage_track_q.code_index <= wr_data[CodeIndexWidth-1:0];
-          TgtStageCodeFrac: stage_track_q.code_frac <= wr_data;
-          TgtStageCodeRate: stage_track_q.code_rate <= wr_data;
-          TgtStageCarrierRate: stage_track_q.carrier_rate <= wr_data;
-          TgtStagePhaseLo: stage_track_q.carrier_phase[31:0] <= wr_data;
-          TgtStagePhaseHi: stage_track_q.carrier_phase[63:32] <= wr_data;
-          TgtStageLfsr1State: stage_track_q.lfsr1_state <= wr_data;
-          TgtStageLfsr2State: stage_track_q.lfsr2_state <= wr_data;
-          TgtStageLfsr1Count: stage_track_q.lfsr1_count <= wr_data[LfsrCountWidth-1:0];
-          TgtStageLfsr2Count: stage_track_q.lfsr2_count <= wr_data[LfsrCountWidth-1:0];
-          TgtStageIntCount: stage_track_q.int_count <= wr_data[IntCountWidth-1:0];
-          TgtStagePeriodIndex: stage_track_q.period_index <= wr_data[PeriodIndexWidth-1:0];
-          TgtCommitBlockLo: commit_block_q[31:0] <= wr_data;
-          TgtCommitBlockHi: commit_block_q[BlockIndexWidth-1:32] <= wr_data[BlockHiWidth-1:0];
-          TgtCmdCarrierRate: cmd_carrier_rate_q <= wr_data;
-          TgtCmdCodeRate: cmd_code_rate_q <= wr_data;
-          TgtCmdBlockLo: cmd_block_q[31:0] <= wr_data;
-          TgtCmdBlockHi: cmd_block_q[BlockIndexWidth-1:32] <= wr_data[BlockHiWidth-1:0];
-          TgtRing: begin
-            unique case (wr_reg)
-              RingBaseLo[4:0]:
-              ring_base_q[wr_ring[1:0]][31:RingBaseLoShift] <= wr_data[31:RingBaseLoShift];
-              RingBaseHi[4:0]:
-              ring_base_q[wr_ring[1:0]][MemAddrWidth-1:32] <= wr_data[RingBaseHiWidth-1:0];
-              RingSize[4:0]: ring_size_q[wr_ring[1:0]] <= wr_data[RingIndexWidth:0];
-              RingReadIndex[4:0]: ring_read_q[wr_ring[1:0]] <= wr_data[RingIndexWidth-1:0];
-              RingCtrl[4:0]: ring_enable_q[wr_ring[1:0]] <= wr_data[RingEnableBit];
-              RingDrops[4:0]: ring_drops_clear_q[wr_ring[1:0]] <= 1'b1;
-              default: ;
-            endcase
-          end
           default: ;
         endcase
       end
-
-      // A ring that halts drops its enable, so software can restart it
-      for (int r = 0; r < NumRings; r++) begin
-        if (ring_halt_i[r]) ring_enable_q[r] <= 1'b0;
-      end
     end
   end
 
-  assign stop_o             = stop_q;
-  assign chan_error_clear_o = chan_error_clear_q;
-  assign ring_drops_clear_o = ring_drops_clear_q;
-  assign epoch_load_o       = epoch_load_q;
-  assign epoch_stop_o       = epoch_stop_q;
+  assign stop_o = stop_q;
 
-  always_comb begin
-    for (int r = 0; r < NumRings; r++) begin
-      ring_cfg_o[r]            = '0;
-      ring_cfg_o[r].enable     = ring_enable_q[r];
-      ring_cfg_o[r].base       = {ring_base_q[r], {RingBaseLoShift{1'b0}}};
-      ring_cfg_o[r].size       = ring_size_q[r];
-      ring_cfg_o[r].read_index = ring_read_q[r];
-    end
-  end
+  // Channel flags and status
+  logic [31:0] rd_channels;
+
+  mgb_host_channels #(
+      .NumChannels(NumChannels),
+      .NumCommits (Cfg.NumCommits)
+  ) u_channels (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_i           (wr_apply),
+      .write_target_i    (wr_target_q),
+      .write_data_i      (wr_data),
+      .capture_i         (rd_state_q == RdIdle && rd_start),
+      .capture_channel_i (rd_addr[7:2]),
+      .read_target_i     (rd_target_q),
+      .read_data_o       (rd_channels),
+      .chan_status_i     (chan_status_i),
+      .chan_enable_i     (chan_enable_i),
+      .chan_error_i      (chan_error_i),
+      .commit_used_i     (commit_used_i),
+      .chan_error_clear_o(chan_error_clear_o)
+  );
 
   // Signal table
   logic [31:0] rd_signal;
@@ -740,134 +465,39 @@ module mgb_host #(
       .irq_o                (irq_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commits_in_use_q <= '0;
-    end else begin
-      commits_in_use_q <= CommitStatusWidth'($countones(commit_used_i));
-    end
-  end
-
   // Read path
-  typedef enum logic [1:0] {
-    RdIdle,
-    RdSelect,
-    RdCodeMem,
-    RdAcq
-  } rd_state_e;
-
-  rd_state_e rd_state_q;
-  target_e rd_target_q;
   logic [31:0] rd_signal_q;
   logic [31:0] rd_profile_q;
-  logic [31:0] rd_chan_q;
   logic [31:0] rd_value;
-  logic [63:0] chan_error_word;
-  logic [63:0] chan_enable_word;
-  logic [31:0] rd_chan;
-  mgb_chan_status_t rd_status;
-  logic [4:0] rd_reg;
-  logic [1:0] rd_ring;
-
-  assign chan_error_word = 64'(chan_error_i);
-  assign chan_enable_word = 64'(chan_enable_i);
-  assign rd_ring = rd_addr[6:5];
-  assign rd_reg = {rd_addr[4:2], 2'b00};
-
-  // Indexed groups are selected in the decode cycle
-  always_comb begin
-    rd_status = 32'(rd_addr[7:2]) < NumChannels ? chan_status_i[rd_addr[7:2]] : '0;
-    rd_chan = '0;
-    rd_chan[ChanStatusEnabledBit] = rd_status.enabled;
-    rd_chan[ChanStatusErrorBit] = rd_status.error;
-    rd_chan[ChanStatusCommitBit] = rd_status.commit_pending;
-    rd_chan[ChanStatusCommandBit] = rd_status.command_pending;
-    rd_chan[ChanStatusHwLoopBit] = rd_status.hw_loop;
-    rd_chan[ChanStatusGenerationShift+:GenerationWidth] = rd_status.generation;
-  end
 
   // Data selection
   always_comb begin
     rd_value = '0;
     unique case (rd_target_q)
-      TgtId:               rd_value = MgbIdValue;
-      TgtCtrl:             rd_value[CtrlStopBit] = stop_q;
+      TgtId:            rd_value = MgbIdValue;
+      TgtCtrl:          rd_value[CtrlStopBit] = stop_q;
       TgtStatus: begin
         rd_value[StatusIdleBit]      = stopped_i && !corr_busy_i && rec_idle_i && acq_idle_i;
         rd_value[StatusFeRunningBit] = fe_running_i;
         rd_value[StatusStoppedBit]   = stopped_i;
       end
-      TgtChanErrorLo:      rd_value = chan_error_word[31:0];
-      TgtChanErrorHi:      rd_value = chan_error_word[63:32];
-      TgtChanEnableLo:     rd_value = chan_enable_word[31:0];
-      TgtChanEnableHi:     rd_value = chan_enable_word[63:32];
-      TgtIrqStatus:        rd_value = irq_status;
-      TgtIrqEnable:        rd_value = irq_enable_q;
-      TgtSampleIndexLo:    rd_value = sample_index_i[31:0];
-      TgtSampleIndexHi:    rd_value = sample_hi_q;
-      TgtBlockIndexLo:     rd_value = block_index_i[31:0];
-      TgtBlockIndexHi:     rd_value = 32'(block_hi_q);
-      TgtFifoDrops:        rd_value = fifo_drops;
-      TgtBlocksLost:       rd_value = blocks_lost;
-      TgtSlotBusy:         rd_value = slot_busy;
-      TgtMarkOverruns:     rd_value = mark_overruns;
-      TgtQueueDrops:       rd_value = queue_drops;
-      TgtMarkIndexLo:      rd_value = mark_index[31:0];
-      TgtMarkIndexHi:      rd_value = mark_index[63:32];
-      TgtMarkCount:        rd_value = mark_count;
-      TgtPulseTargetLo:    rd_value = pulse_target_q[31:0];
-      TgtPulseTargetHi:    rd_value = pulse_target_q[63:32];
-      TgtPulseWidth:       rd_value = pulse_width_q;
-      TgtPulsePeriod:      rd_value = pulse_period_q;
-      TgtPulseCtrl: begin
-        rd_value[PulseEnableBit] = pulse_enable_q;
-        rd_value[PulseBusyBit]   = !pulse_ready_i;
-      end
-      TgtEpochStartLo:     rd_value = epoch_start_q[31:0];
-      TgtEpochStartHi:     rd_value = epoch_start_q[63:32];
-      TgtEpochPeriod:      rd_value = epoch_period_q;
-      TgtEpochCtrl:        rd_value[EpochEnableBit] = epoch_enabled_i;
-      TgtStageCfg:         rd_value = stage_cfg_q[rd_addr[4:2]];
-      TgtStageCodeIndex:   rd_value = 32'(stage_track_q.code_index);
-      TgtStageCodeFrac:    rd_value = stage_track_q.code_frac;
-      TgtStageCodeRate:    rd_value = stage_track_q.code_rate;
-      TgtStageCarrierRate: rd_value = stage_track_q.carrier_rate;
-      TgtStagePhaseLo:     rd_value = stage_track_q.carrier_phase[31:0];
-      TgtStagePhaseHi:     rd_value = stage_track_q.carrier_phase[63:32];
-      TgtStageLfsr1State:  rd_value = stage_track_q.lfsr1_state;
-      TgtStageLfsr2State:  rd_value = stage_track_q.lfsr2_state;
-      TgtStageLfsr1Count:  rd_value = 32'(stage_track_q.lfsr1_count);
-      TgtStageLfsr2Count:  rd_value = 32'(stage_track_q.lfsr2_count);
-      TgtStageIntCount:    rd_value = 32'(stage_track_q.int_count);
-      TgtStagePeriodIndex: rd_value = 32'(stage_track_q.period_index);
-      TgtCommitBlockLo:    rd_value = commit_block_q[31:0];
-      TgtCommitBlockHi:    rd_value = 32'(commit_block_q[BlockIndexWidth-1:32]);
-      TgtCommitStatus:     rd_value = 32'(commits_in_use_q);
-      TgtCmdCarrierRate:   rd_value = cmd_carrier_rate_q;
-      TgtCmdCodeRate:      rd_value = cmd_code_rate_q;
-      TgtCmdBlockLo:       rd_value = cmd_block_q[31:0];
-      TgtCmdBlockHi:       rd_value = 32'(cmd_block_q[BlockIndexWidth-1:32]);
-      TgtRing: begin
-        unique case (rd_reg)
-          RingBaseLo[4:0]:
-          rd_value = {ring_base_q[rd_ring][31:RingBaseLoShift], {RingBaseLoShift{1'b0}}};
-          RingBaseHi[4:0]: rd_value = 32'(ring_base_q[rd_ring][MemAddrWidth-1:32]);
-          RingSize[4:0]: rd_value = 32'(ring_size_q[rd_ring]);
-          RingReadIndex[4:0]: rd_value = 32'(ring_read_q[rd_ring]);
-          RingWriteIndex[4:0]: rd_value = 32'(ring_status_i[rd_ring].write_index);
-          RingCtrl[4:0]: begin
-            rd_value[RingEnableBit] = ring_enable_q[rd_ring];
-            rd_value[RingHaltedBit] = ring_status_i[rd_ring].halted;
-          end
-          RingDrops[4:0]: rd_value = ring_status_i[rd_ring].drops;
-          RingSequence[4:0]: rd_value = ring_status_i[rd_ring].next_sequence;
-          default: ;
-        endcase
-      end
-      TgtSignal:           rd_value = rd_signal_q;
-      TgtProfile:          rd_value = rd_profile_q;
-      TgtChanStatus:       rd_value = rd_chan_q;
-      default:             ;
+      TgtIrqStatus:     rd_value = irq_status;
+      TgtIrqEnable:     rd_value = irq_enable_q;
+      TgtSampleIndexLo: rd_value = sample_index_i[31:0];
+      TgtSampleIndexHi: rd_value = sample_hi_q;
+      TgtBlockIndexLo:  rd_value = block_index_i[31:0];
+      TgtBlockIndexHi:  rd_value = 32'(block_hi_q);
+      TgtFifoDrops:     rd_value = fifo_drops;
+      TgtBlocksLost:    rd_value = blocks_lost;
+      TgtSlotBusy:      rd_value = slot_busy;
+      TgtMarkOverruns:  rd_value = mark_overruns;
+      TgtQueueDrops:    rd_value = queue_drops;
+      TgtMarkIndexLo:   rd_value = mark_index[31:0];
+      TgtMarkIndexHi:   rd_value = mark_index[63:32];
+      TgtMarkCount:     rd_value = mark_count;
+      TgtSignal:        rd_value = rd_signal_q;
+      TgtProfile:       rd_value = rd_profile_q;
+      default:          rd_value = rd_stage | rd_time | rd_ring | rd_channels;
     endcase
   end
 
@@ -893,22 +523,20 @@ module mgb_host #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_state_q <= RdIdle;
-      rd_target_q <= TgtNone;
-      rd_signal_q <= '0;
+      rd_state_q   <= RdIdle;
+      rd_target_q  <= TgtNone;
+      rd_signal_q  <= '0;
       rd_profile_q <= '0;
-      rd_chan_q <= '0;
-      sample_hi_q <= '0;
-      block_hi_q <= '0;
+      sample_hi_q  <= '0;
+      block_hi_q   <= '0;
     end else begin
       unique case (rd_state_q)
         RdIdle: begin
           if (rd_start) begin
-            rd_state_q <= RdSelect;
-            rd_target_q <= decode(rd_addr[15:2], NumChannels, NumSignals, CodeMemHostWords);
-            rd_signal_q <= rd_signal;
+            rd_state_q   <= RdSelect;
+            rd_target_q  <= decode(rd_addr[15:2], NumChannels, NumSignals, CodeMemHostWords);
+            rd_signal_q  <= rd_signal;
             rd_profile_q <= rd_profile;
-            rd_chan_q <= rd_chan;
           end
         end
         RdSelect: begin
@@ -936,40 +564,17 @@ module mgb_host #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Request handshakes: valid held until ready, payload stable
-  assert property (commit_req_valid_o && !commit_req_ready_i |=> commit_req_valid_o);
+  // Request payloads stay stable until taken
   assert property (commit_req_valid_o && !commit_req_ready_i |=> $stable(commit_req_o));
-  assert property (cmd_req_valid_o && !cmd_req_ready_i |=> cmd_req_valid_o);
   assert property (cmd_req_valid_o && !cmd_req_ready_i |=> $stable(cmd_req_o));
-  assert property (mode_req_valid_o && !mode_req_ready_i |=> mode_req_valid_o);
   assert property (mode_req_valid_o && !mode_req_ready_i |=> $stable(mode_req_o));
-  assert property (pulse_valid_o && !pulse_ready_i |=> pulse_valid_o);
   assert property (pulse_valid_o && !pulse_ready_i |=> $stable(pulse_cfg_o));
-
-  // Responses come only to a request in flight
-  assert property (commit_rsp_valid_i |-> wr_state_q == WrCommitRsp ||
-                   (wr_state_q == WrCommit && commit_req_ready_i));
-  assert property (cmd_rsp_valid_i |-> wr_state_q == WrCmdRsp ||
-                   (wr_state_q == WrCmd && cmd_req_ready_i));
-  assert property (mode_rsp_valid_i |-> wr_state_q == WrModeRsp ||
-                   (wr_state_q == WrMode && mode_req_ready_i));
-
-  // One request of each kind at a time
-  assert property (commit_req_valid_o |-> wr_state_q == WrCommit);
-  assert property (cmd_req_valid_o |-> wr_state_q == WrCmd);
-  assert property (mode_req_valid_o |-> wr_state_q == WrMode);
-  assert property (pulse_valid_o |-> wr_state_q == WrPulse);
-  assert property ($onehot0({epoch_load_o, epoch_stop_o}));
-  assert property (wr_state_q != WrIdle |-> !wr_start);
   assert property (rd_state_q != RdIdle |-> !rd_start);
 
   // Host-side commit checks hold for every commit sent
   assert property (commit_req_valid_o && commit_req_o.op == CommitAdd |->
                    commit_req_o.cfg.int_periods != '0 && commit_req_o.track.int_count != '0 &&
                    commit_req_o.track.int_count <= commit_req_o.cfg.int_periods);
-  assert property (commit_req_valid_o |-> 32'(commit_req_o.channel) < NumChannels);
-  assert property (cmd_req_valid_o |-> 32'(cmd_req_o.channel) < NumChannels);
-  assert property (mode_req_valid_o |-> 32'(mode_req_o.channel) < NumChannels);
   assert property (commit_req_valid_o |-> commit_req_o.cfg.reserved == '0);
 
   assert property (!$isunknown(
