@@ -417,6 +417,15 @@ Offset             Name            Type  Fields
                                          [15:8] generation
 =================  ==============  ====  =============================================
 
+The commit-pending bit is set when the correlator takes the commit, before
+the B response of the COMMIT write, and stays set until the commit is
+applied, refused late or cancelled. An applied commit clears it in the same
+cycle as it advances the generation and changes the enabled bit, so every
+read returns either the pending commit or its outcome. A late commit clears
+it at the visit that refuses it, and COMMIT_CANCEL clears it before the B
+response of its write. A front-end restart clears it when the restart is
+handled.
+
 Code memory
 ~~~~~~~~~~~
 

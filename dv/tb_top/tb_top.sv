@@ -218,6 +218,7 @@ module tb_top;
   `include "tb_top_tests3.svh"
   `include "tb_top_tests_record.svh"
   `include "tb_top_tests_host.svh"
+  `include "tb_top_tests_status.svh"
   `include "tb_top_tests_acq.svh"
   `include "tb_top_tests_dump.svh"
   `include "tb_top_tests_segment.svh"

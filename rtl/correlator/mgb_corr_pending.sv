@@ -122,6 +122,7 @@ module mgb_corr_pending
   logic snap_commit_hit_q;
   logic [CommitIndexWidth-1:0] snap_commit_index_q;
   commit_entry_t snap_commit_q;
+  logic commit_held_q;
 
   // Target block of a host command, or the realignment of a loop command
   typedef struct packed {
@@ -206,6 +207,26 @@ module mgb_corr_pending
       end
       if (commit_valid_q[e] && commit_due_q[e]) begin
         commit_due_mask_o[commit_q[e].channel] = 1'b1;
+      end
+    end
+    if (commit_held_q) begin
+      commit_mask_o[snap_commit_q.channel] = 1'b1;
+    end
+  end
+
+  // Commit held by the visit
+  // The decision frees the entry one cycle before the scheduler changes the
+  // channel's enable and generation, so the status keeps the consumed commit
+  // until the visit stages it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_held_q <= 1'b0;
+    end else begin
+      if (stage_i || restart_i) begin
+        commit_held_q <= 1'b0;
+      end
+      if (consume_commit_i) begin
+        commit_held_q <= 1'b1;
       end
     end
   end
@@ -556,6 +577,36 @@ module mgb_corr_pending
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (cmd_pending_o & status_kept_q) == status_kept_q);
+
+  // One held commit, released before the next read or a restart
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   consume_i || restart_i |-> !commit_held_q);
+
+  // A commit-pending bit falls only when its visit stages the commit, at a
+  // cancel of its channel or at a restart
+  logic [NumChannels-1:0] commit_kept_q;
+  logic [NumChannels-1:0] commit_leave;
+
+  always_comb begin
+    commit_leave = '0;
+    if (commit_fire && commit_req_i.op == CommitCancel) begin
+      commit_leave[commit_req_i.channel] = 1'b1;
+    end
+    if (stage_i && commit_held_q) begin
+      commit_leave[snap_commit_q.channel] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_kept_q <= '0;
+    end else begin
+      commit_kept_q <= restart_i ? '0 : commit_mask_o & ~commit_leave;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (commit_mask_o & commit_kept_q) == commit_kept_q);
 `endif
 
 endmodule
