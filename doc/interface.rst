@@ -113,7 +113,11 @@ crossing restarts once after every core reset, and that restart is not
 reported. Any later restart before the next core reset is a front-end
 restart. It makes the block being filled lost and is then handled as the
 specification's "Front-end reset" describes. A front-end reset that
-overlaps a core reset is not reported.
+overlaps a core reset is not reported. A restart that arrives while the
+marker of the previous one still waits, with no ready block between them,
+is merged with it. The blocks of the count between them then get no
+block-lost event but are counted in BLOCKS_LOST, as the specification
+describes.
 
 Time mark
 ---------
@@ -205,7 +209,8 @@ Offset   Name               Type  Fields
                                   low half; reading it latches the high half
 0x003C   BLOCK_INDEX_HI     RO    high half latched by the last LO read
 0x0040   FIFO_DROPS         CNT   words dropped by the crossing while running
-0x0044   BLOCKS_LOST        CNT   blocks lost for any reason
+0x0044   BLOCKS_LOST        CNT   blocks lost for any reason, including those of a
+                                  count abandoned by merged front-end restarts
 0x0048   SLOT_BUSY          CNT   blocks lost because their ring slot was busy
 0x004C   MARK_OVERRUNS      CNT   time marks lost to an overrun
 0x0050   QUEUE_DROPS        CNT   records dropped because the record queue was full

@@ -328,6 +328,29 @@ event record reports the restart, and the error interrupt is raised. The
 restart first waits for every command still owed by the loop engine (see
 `Loop modes`_). Blocks are then accepted from index zero.
 
+Two restarts can come so close together that the marker of the first is
+still waiting in the ingest when the second arrives, for example while STOP
+holds the correlator. If no block of the count between them was ready, the
+two markers are merged. The correlator then handles one restart, and the
+count between the two resets is abandoned. Its blocks are every block of
+that count that reached the core, which are blocks 0 to ``n - 1``, the
+block being filled at the second reset included. None of them is visited
+or gets a block-lost event, because no channel could run in them: every
+commit and command written before the merged marker is handled is
+cancelled by it. Each of them is still counted in BLOCKS_LOST, so BLOCKS_LOST
+minus the block-lost events read gives ``n``. When more than two restarts
+merge, only the total of their abandoned blocks is known. If a block of the
+count between two restarts was ready, both markers are handled and every
+lost block of that count is reported. Merging keeps the ingest's event queue
+bounded however many restarts come while the correlator is held.
+
+For example, with STOP set the four ring slots hold ready blocks, so every
+later block is lost. A restart in block 7 and a second one in block 3 of
+the new count give block-lost events up to block 7 of the old count, one
+restart event, and block-lost events from block 0 of the newest count.
+BLOCKS_LOST grows by four more than the events show, for blocks 0 to 3 of
+the abandoned count.
+
 Loop modes
 ----------
 

@@ -21,6 +21,7 @@ task automatic run_test(string name);
     "reset_fe_alone": test_reset_fe_alone();
     "reset_core_alone": test_reset_core_alone();
     "fe_reset_pending": test_fe_reset_pending();
+    "fe_reset_merge": test_fe_reset_merge();
     "host_commit_pending": test_host_commit_pending();
     "core_reset_traffic": test_core_reset_traffic();
     "quiesce_reset": test_quiesce_reset();

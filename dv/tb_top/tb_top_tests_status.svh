@@ -1,4 +1,4 @@
-// Tests of the commit-pending status bit
+// Tests of the commit-pending status bit and of front-end restarts in quick succession
 
 // ---------------------------------------------------------------- commit-pending probe
 // On every core cycle the probe reads the channel status that a CHAN_STATUS
@@ -216,4 +216,162 @@ task automatic test_host_commit_pending();
   expect_true(event_count(EvCommitApplied) == applied_before + 1, "restart commit not reported");
   expect_true(pend_errors == 0, $sformatf("%0d commit-pending errors", pend_errors));
   finish_stream();
+endtask
+
+// ---------------------------------------------------------------- restarts in quick succession
+// The block-lost and restart events from index first of seen_events, in order
+typedef struct {
+  int              code;
+  longint unsigned block;
+} stream_event_t;
+
+function automatic void block_events(int unsigned first, ref stream_event_t list[$]);
+  list.delete();
+  for (int unsigned k = first; k < seen_events.size(); k++) begin
+    int code = int'(seen_events[k].beat2[7:0]);
+    if (code == EvBlockLost || code == EvFrontEndRestart) list.push_back('{code, seen_events[k].beat1});
+  end
+endfunction
+
+task automatic wait_samples(longint unsigned count);
+  while (fe_samples() < count) @(posedge fe_clk);
+endtask
+
+task automatic read_counter(bit [15:0] addr, output longint unsigned value);
+  bit [31:0] word;
+  reg_read(addr, word);
+  value = word;
+endtask
+
+// Two front-end resets while STOP holds the correlator, so the marker of the
+// first still waits in the ingest when the second comes, and then two resets
+// far enough apart that the first is handled. With STOP up and BLOCK_INDEX at
+// s, the four ring slots hold blocks s + 1 to s + 4 and every later block
+// finds its slot busy. The first reset comes in block s + 7 and the second in
+// block 3 of the new count, so blocks 0 to 3 of that count are abandoned.
+// STOP is cleared early in block 2 of the newest count, whose first word has
+// met a busy slot.
+task automatic test_fe_reset_merge();
+  longint unsigned stopped_at, lost_before, lost_after, busy_after;
+  bit last_lost;
+  bit [31:0] status;
+  int unsigned tries = 0;
+  int unsigned from;
+  int unsigned restarts = 0;
+  int unsigned lost_events = 0;
+  int unsigned abandoned = 4;
+  int unsigned segment = 0;
+  longint unsigned expect_next;
+  stream_event_t list[$];
+  longint unsigned segment_lost[3][$];
+  select_front_end(1'b1);
+  bring_up(1'b1);
+  // Directed: no channel runs, and the events are checked here
+  model_started = 1'b0;
+  run_time(5000.0);
+  service_irq();
+  irq_seen = 0;
+  drain_all();
+  from = seen_events.size();
+  reg_write(RegBlocksLost, 32'h0);
+  reg_write(RegSlotBusy, 32'h0);
+
+  reg_write(RegCtrl, 32'h1);
+  do begin
+    reg_read(RegStatus, status);
+    tries++;
+  end while (!status[StatusStoppedBit] && tries < 1000);
+  expect_true(status[StatusStoppedBit], "STATUS.STOPPED low under STOP");
+  read_block_index(stopped_at);
+  expect_true(fe_samples() < 512 * (stopped_at + 5),
+              $sformatf("front end at sample %0d, past block %0d, when STOP held", fe_samples(), stopped_at + 4));
+  wait_samples(512 * (stopped_at + 7) + 256);
+  fe_reset(200.0);
+  wait_samples(512 * 3 + 256);
+  fe_reset(200.0);
+  wait_samples(512 * 2 + 64);
+  reg_write(RegCtrl, 32'h0);
+  expect_true(fe_samples() < 512 * 2 + 200, $sformatf("STOP cleared at sample %0d of block 2", fe_samples()));
+  run_time(40000.0);
+  drain_all();
+
+  // one restart; the old count lost from s + 5 to s + 7, the newest from 0
+  block_events(from, list);
+  foreach (list[k]) begin
+    if (list[k].code == EvFrontEndRestart) begin
+      restarts++;
+      if (segment < 2) segment++;
+    end else begin
+      lost_events++;
+      segment_lost[segment].push_back(list[k].block);
+    end
+  end
+  expect_true(restarts == 1, $sformatf("%0d restart events for two merged resets, expected 1", restarts));
+  expect_true(segment_lost[0].size() == 3 && segment_lost[0][0] == stopped_at + 5 &&
+              segment_lost[0][2] == stopped_at + 7,
+              $sformatf("%0d blocks lost before the restart, first %0d, expected %0d to %0d",
+                        segment_lost[0].size(), segment_lost[0].size() > 0 ? segment_lost[0][0] : 0,
+                        stopped_at + 5, stopped_at + 7));
+  expect_true(segment_lost[1].size() >= 3 && segment_lost[1].size() <= 4,
+              $sformatf("%0d blocks lost after the restart, expected blocks 0 to 2 and perhaps 3",
+                        segment_lost[1].size()));
+  for (int s = 0; s < 2; s++) begin
+    for (int k = 0; k < segment_lost[s].size(); k++) begin
+      expect_next = s == 0 ? stopped_at + 5 + longint'(k) : longint'(k);
+      expect_true(segment_lost[s][k] == expect_next,
+                  $sformatf("block-lost event %0d of segment %0d for block %0d, expected %0d", k, s,
+                            segment_lost[s][k], expect_next));
+    end
+  end
+  read_counter(RegBlocksLost, lost_after);
+  read_counter(RegSlotBusy, busy_after);
+  note($sformatf("stopped at %0d: %0d block-lost events, BLOCKS_LOST %0d, SLOT_BUSY %0d", stopped_at,
+                 lost_events, lost_after, busy_after));
+  expect_true(lost_after == lost_events + abandoned,
+              $sformatf("BLOCKS_LOST %0d, expected %0d events plus %0d abandoned blocks", lost_after,
+                        lost_events, abandoned));
+  // every lost block but the first of each new count met a busy slot
+  expect_true(busy_after >= lost_events + abandoned - 2 && busy_after <= lost_events + abandoned,
+              $sformatf("SLOT_BUSY %0d for %0d lost blocks", busy_after, lost_events + abandoned));
+  service_irq();
+  expect_true(irq_seen[IrqFrontEndRestart], "FE_RESTART interrupt not seen");
+  expect_counter(RegFifoDrops, "FIFO_DROPS", 1'b0);
+
+  // Two resets 3.5 blocks apart with the correlator running: both handled
+  from = seen_events.size();
+  read_counter(RegBlocksLost, lost_before);
+  fe_reset(200.0);
+  wait_samples(512 * 3 + 256);
+  fe_reset(200.0);
+  wait_samples(512 * 4);
+  run_time(20000.0);
+  drain_all();
+  block_events(from, list);
+  restarts = 0;
+  lost_events = 0;
+  last_lost = 1'b0;
+  foreach (list[k]) begin
+    if (list[k].code == EvFrontEndRestart) begin
+      restarts++;
+    end else begin
+      lost_events++;
+      // between the restarts: block 0 or 0 and 1 after the crossing starts,
+      // then block 3 that was being filled
+      if (restarts == 1) begin
+        expect_true(list[k].block <= 1 || list[k].block == 3,
+                    $sformatf("block %0d lost between two handled restarts", list[k].block));
+        if (list[k].block == 3) last_lost = 1'b1;
+      end else if (restarts == 2) begin
+        expect_true(list[k].block <= 1, $sformatf("block %0d lost after the second restart", list[k].block));
+      end
+    end
+  end
+  expect_true(restarts == 2, $sformatf("%0d restart events for two resets far apart, expected 2", restarts));
+  expect_true(last_lost, "block 3, being filled at the second reset, not reported lost");
+  read_counter(RegBlocksLost, lost_after);
+  expect_true(lost_after - lost_before == lost_events,
+              $sformatf("BLOCKS_LOST grew by %0d with %0d block-lost events", lost_after - lost_before,
+                        lost_events));
+  reg_read(RegCommitStatus, status);
+  expect_true(status[7:0] == 0, "commit entries in use after the restarts");
 endtask

@@ -6,7 +6,8 @@
 // entry holding the block where the run ends, so a long stall costs one
 // entry. A run that follows another run is merged into it, and a second
 // restart marker with only lost blocks since the first one is folded into it,
-// which bounds the queue by the number of ring slots.
+// which bounds the queue by the number of ring slots. The blocks dropped by a
+// fold get no event, but they are counted out on block_lost_o like the others.
 module mgb_ingest_events #(
     parameter int unsigned Slots = 4,
     parameter type block_t = mgb_pkg::mgb_block_t
@@ -190,6 +191,50 @@ module mgb_ingest_events #(
     end
   end
 
+  // Blocks of an abandoned count
+  // The count between two folded markers holds only lost blocks, from 0 to
+  // the end of the dropped run, and the block being filled at the second
+  // marker. We add them up in two steps and pay them out one per cycle in
+  // which no lost event leaves.
+  localparam int unsigned AbandonedWidth = 32;
+  localparam logic [AbandonedWidth-1:0] AbandonedMax = '1;
+
+  logic [BlockIndexWidth-1:0] fold_run;
+  logic                       abandoned_valid_q;
+  logic [ AbandonedWidth-1:0] abandoned_new_q;
+  logic [ AbandonedWidth-1:0] abandoned_q;
+  logic [   AbandonedWidth:0] abandoned_sum;
+  logic [   AbandonedWidth:0] abandoned_fold;
+  logic                       lost_event;
+  logic                       lost_pay;
+
+  assign fold_run = fold_drop_run ? entries_q[last_ptr].block : '0;
+  assign abandoned_fold = {1'b0, fold_run[AbandonedWidth-1:0]} + (AbandonedWidth + 1)'(push_lose_i);
+  assign abandoned_sum = {1'b0, abandoned_q} + {1'b0, abandoned_new_q};
+  assign lost_event = block_valid_o && block_ready_i && block_o.kind == BlockLost;
+  assign lost_pay = !lost_event && !abandoned_valid_q && abandoned_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandoned_valid_q <= 1'b0;
+      abandoned_new_q   <= '0;
+      abandoned_q       <= '0;
+    end else begin
+      abandoned_valid_q <= fold;
+      if (fold) begin
+        abandoned_new_q <= (fold_run[BlockIndexWidth-1:AbandonedWidth] != '0 ||
+                            abandoned_fold[AbandonedWidth]) ? AbandonedMax :
+            abandoned_fold[AbandonedWidth-1:0];
+      end
+      if (abandoned_valid_q) begin
+        abandoned_q <= abandoned_sum[AbandonedWidth] ? AbandonedMax :
+            abandoned_sum[AbandonedWidth-1:0];
+      end else if (lost_pay) begin
+        abandoned_q <= abandoned_q - 1'b1;
+      end
+    end
+  end
+
   // Head block and output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,7 +244,7 @@ module mgb_ingest_events #(
       out_q        <= '0;
       lost_q       <= 1'b0;
     end else begin
-      lost_q <= block_valid_o && block_ready_i && block_o.kind == BlockLost;
+      lost_q <= lost_event || lost_pay;
 
       if (!out_valid_q || block_ready_i) begin
         out_valid_q <= count_q != '0;
@@ -278,6 +323,15 @@ module mgb_ingest_events #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       block_valid_o && block_o.kind != BlockRestart && seen_block_q
       |-> block_o.block == seen_last_q + 1'b1);
+
+  // A dropped run lies behind the marker it is folded into
+  fold_run_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fold_drop_run |-> entries_q[last_ptr].kind == BlockLost && last_ptr != head_ptr_q);
+
+  // Folds are far apart, so each one is added before the next
+  fold_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fold |-> !abandoned_valid_q);
 
   restart_first_block_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
