@@ -161,15 +161,15 @@ task automatic test_host_commit_pending();
   add_ca_sats(4);
   bring_up(1'b1);
 
-  // start commits of four channels for one block, channel 0 also polled over AXI
+  // start commits of four channels for one block, the last one also polled over AXI
   read_block_index(done);
   for (int c = 0; c < 4; c++) pend_arm(c, 1'b1);
   for (int c = 0; c < 4; c++) commit_ca(c, c, 1 + 4 * c, done + 4, 0.0, 0.0, 0.0, 1);
   fork
-    pend_poll(0, reads);
+    pend_poll(3, reads);
     wait_channels_enabled(4);
   join
-  note($sformatf("%0d CHAN_STATUS reads while channel 0 was committed", reads));
+  note($sformatf("%0d CHAN_STATUS reads while channel 3 was committed", reads));
   for (int c = 0; c < 4; c++) pend_expect(c, PendApplied, "start commit");
   run_blocks(6);
 
