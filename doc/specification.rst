@@ -335,8 +335,8 @@ two markers are merged. The correlator then handles one restart, and the
 count between the two resets is abandoned. Its blocks are every block of
 that count that reached the core, which are blocks 0 to ``n - 1``, the
 block being filled at the second reset included. None of them is visited
-or gets a block-lost event, because no channel could run in them: every
-commit and command written before the merged marker is handled is
+or gets a block-lost event. No channel could run in them anyway, because
+every commit and command written before the merged marker is handled is
 cancelled by it. Each of them is still counted in BLOCKS_LOST, so BLOCKS_LOST
 minus the block-lost events read gives ``n``. When more than two restarts
 merge, only the total of their abandoned blocks is known. If a block of the
