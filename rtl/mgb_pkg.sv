@@ -11,6 +11,7 @@ package mgb_pkg;
     int unsigned MaxBursts;
     int unsigned CodeMemWords;
     int unsigned NumSignals;
+    int unsigned BlockWords;
   } mgb_cfg_t;
 
   localparam mgb_cfg_t MgbDefaultCfg = '{
@@ -21,7 +22,8 @@ package mgb_pkg;
       RecordQueueDepth: 128,
       MaxBursts: 16,
       CodeMemWords: 512,
-      NumSignals: 8
+      NumSignals: 8,
+      BlockWords: 64
   };
 
   // Fixed formats

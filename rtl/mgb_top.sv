@@ -622,6 +622,11 @@ module mgb_top
   logic unused_block_lost;
   assign unused_block_lost = corr_block_lost;
 
+  // The datapath and the code generator run whole blocks only
+  if (Cfg.BlockWords != BlockGroups) begin : gen_block_check
+    $error("mgb_top needs %0d words a block", BlockGroups);
+  end
+
 `ifndef SYNTHESIS
   // AXI4-Lite slave: responses held with a stable payload until taken
   assert property (@(posedge clk_i) disable iff (!core_rst_n)

@@ -9,6 +9,7 @@
 module mgb_corr_datapath
   import mgb_pkg::*;
 #(
+    parameter mgb_cfg_t Cfg = MgbDefaultCfg,
     parameter type ring_req_t = mgb_ring_req_t,
     parameter type ring_rsp_t = mgb_ring_rsp_t,
     parameter type cg_group_t = mgb_cg_group_t
@@ -83,6 +84,7 @@ module mgb_corr_datapath
   mgb_sample_t [Lanes-1:0] join_samples;
 
   mgb_corr_join #(
+      .Cfg       (Cfg),
       .ring_req_t(ring_req_t),
       .ring_rsp_t(ring_rsp_t)
   ) u_join (

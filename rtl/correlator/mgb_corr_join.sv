@@ -7,6 +7,7 @@
 module mgb_corr_join
   import mgb_pkg::*;
 #(
+    parameter mgb_cfg_t Cfg = MgbDefaultCfg,
     parameter type ring_req_t = mgb_ring_req_t,
     parameter type ring_rsp_t = mgb_ring_rsp_t
 ) (
@@ -43,7 +44,9 @@ module mgb_corr_join
 
   localparam int unsigned RingDepth = 4;
   localparam int unsigned OutstandingWidth = 3;
-  localparam logic [GroupWidth-1:0] LastGroup = GroupWidth'(BlockGroups - 1);
+  // A block's group count is a power of two, so the last group doubles as
+  // the wrap mask of the group counters
+  localparam logic [GroupWidth-1:0] LastGroup = GroupWidth'(Cfg.BlockWords - 1);
 
   typedef logic [VisitSlotWidth-1:0] slot_index_t;
 
@@ -81,7 +84,7 @@ module mgb_corr_join
         requested_q[slot_free_index_i] <= 1'b0;
       end
       if (request_fire) begin
-        request_group_q <= request_group_q + 1'b1;
+        request_group_q <= (request_group_q + 1'b1) & LastGroup;
       end
       if ((request_fire && request_group_q == LastGroup) || (request_active && !request_reads)) begin
         requested_q[request_slot_q] <= 1'b1;
@@ -139,7 +142,7 @@ module mgb_corr_join
         joined_q[slot_free_index_i] <= 1'b0;
       end
       if (join_fire && slot_i[join_slot_q].stream) begin
-        join_group_q <= join_group_q + 1'b1;
+        join_group_q <= (join_group_q + 1'b1) & LastGroup;
       end
       if (join_end) begin
         joined_q[join_slot_q] <= 1'b1;

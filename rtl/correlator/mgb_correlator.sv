@@ -205,6 +205,7 @@ module mgb_correlator
   );
 
   mgb_corr_datapath #(
+      .Cfg       (Cfg),
       .ring_req_t(ring_req_t),
       .ring_rsp_t(ring_rsp_t),
       .cg_group_t(cg_group_t)

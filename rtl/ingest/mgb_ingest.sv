@@ -56,7 +56,7 @@ module mgb_ingest #(
   localparam int unsigned FifoStartFill = Cfg.CdcDepth / 2;
   localparam int unsigned DropWidth = 16;
   localparam int unsigned PendingWidth = 32;
-  localparam int unsigned WordInBlockWidth = GroupWidth;
+  localparam int unsigned WordInBlockWidth = $clog2(Cfg.BlockWords);
   localparam logic [WordInBlockWidth-1:0] LastWordInBlock = '1;
   localparam logic [DropWidth-1:0] DropMax = '1;
   localparam logic [PendingWidth-1:0] PendingMax = '1;
@@ -246,10 +246,10 @@ module mgb_ingest #(
   logic                        in_order;
   logic                        fe_restart;
 
-  assign word_block    = in_word_q.index[WordIndexWidth-1:WordInBlockWidth];
+  assign word_block    = in_word_q.index[WordInBlockWidth+:BlockIndexWidth];
   assign word_in_block = in_word_q.index[WordInBlockWidth-1:0];
   assign word_slot     = in_word_q.index[WordInBlockWidth+SlotWidth-1:WordInBlockWidth];
-  assign fill_block    = next_word_q[WordIndexWidth-1:WordInBlockWidth];
+  assign fill_block    = next_word_q[WordInBlockWidth+:BlockIndexWidth];
   assign fill_word     = next_word_q[WordInBlockWidth-1:0];
   assign fill_slot     = next_word_q[WordInBlockWidth+SlotWidth-1:WordInBlockWidth];
   assign fill_open     = fill_word != '0;
@@ -455,7 +455,9 @@ module mgb_ingest #(
   assign ring_req_ready_o = run_q && !we_q;
   assign ring_take = ring_req_valid_i && ring_req_ready_o;
   assign ram_req = we_q || ring_take;
-  assign ram_addr = we_q ? write_word_q.index[RingAddrWidth-1:0] : ring_req_i.addr;
+  assign ram_addr = we_q ?
+      {write_word_q.index[WordInBlockWidth+:SlotWidth], GroupWidth'(write_word_q.index[WordInBlockWidth-1:0])} :
+      ring_req_i.addr;
 
   mgb_ram_sp #(
       .Words(RingWords),
@@ -538,6 +540,11 @@ module mgb_ingest #(
   // Parameter checks
   if (Cfg.RingSlots != Slots) begin : gen_slots_check
     $error("mgb_ingest addresses the ring by word index and needs %0d slots", Slots);
+  end
+
+  if (Cfg.BlockWords < 2 || Cfg.BlockWords > BlockGroups
+      || Cfg.BlockWords != 2 ** WordInBlockWidth) begin : gen_block_check
+    $error("mgb_ingest needs a power of two from 2 to %0d words a block", BlockGroups);
   end
 
 `ifndef SYNTHESIS
