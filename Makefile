@@ -8,7 +8,9 @@
 #         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time.
 #         build-<bench> and run-<bench> do one of them.
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
-# formal  Runs every task of every formal/*.sby.
+# formal  Runs every task of every formal/*.sby, FORMAL_JOBS tasks at a time,
+#         and prints each task's result and run time. Every task has its own
+#         time-out, and a task that does not pass fails the target.
 # synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
 #         SYN_DIR, then slow-corner timing of the netlist and a summary.
 # acq-model  NumPy model of the acquisition chain: fixed-point loss against
@@ -44,6 +46,7 @@ ELAB_TOP ?= mgb_top
 BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_fft tb_top
 
 FORMAL := $(wildcard formal/*.sby)
+FORMAL_JOBS ?= 2
 
 # The benches' C++ goes through ccache when it is installed. A mutant copy
 # shares the cache of the tree it was made from, and paths are hashed
@@ -140,12 +143,17 @@ formal:
 	failed=0; \
 	for sby in $(FORMAL); do \
 	  name=$$(basename $$sby .sby); \
-	  if (cd formal && $(SBY) -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby \
-	      > $(abspath $(BUILD_DIR))/formal/$$name.log 2>&1); then \
-	    echo "PASS $$name"; \
+	  log=$(abspath $(BUILD_DIR))/formal/$$name.log; \
+	  start=$$(date +%s); \
+	  if (cd formal && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(abspath $(BUILD_DIR))/formal/$$name \
+	      $$name.sby > $$log 2>&1); then \
+	    status=PASS; \
 	  else \
-	    echo "FAIL $$name (see $(BUILD_DIR)/formal/$$name.log)"; failed=$$((failed + 1)); \
+	    status=FAIL; failed=$$((failed + 1)); \
 	  fi; \
+	  echo "$$status $$name ($$(( $$(date +%s) - start )) s, log $(BUILD_DIR)/formal/$$name.log)"; \
+	  sed -n 's/^SBY [0-9:]* \[\(.*\)\] summary: Elapsed clock time \[H:MM:SS (secs)\]: .*(\([0-9]*\)).*/  \1 \2 s/p; \
+	    s/^SBY [0-9:]* \[\(.*\)\] DONE (\([A-Z]*\).*/  \1 \2/p' $$log; \
 	done; \
 	test $$failed -eq 0
 

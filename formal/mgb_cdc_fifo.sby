@@ -10,10 +10,13 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 600
 bmc: mode bmc
 bmc: depth 40
+bmc: timeout 300
 cover: mode cover
 cover: depth 80
+cover: timeout 600
 multiclock on
 
 [engines]

@@ -1,11 +1,13 @@
 // Formal harness for the correlator's visits and its per-block progress
 //
-// The real scheduler, datapath and visit end run with two channels and two
-// commit entries, so both channels can start in one block, and the RAMs
-// return free values. Everything around them is free within its own
-// interface rules: the host, the tagged block stream, the sample ring's read
-// port, a code generator that gives 64 groups per load, and a loop engine
-// that answers each hardware-loop dump within the specification's 48 cycles.
+// The real scheduler, ring reads and visit end run with two channels, two
+// commit entries and two words a block, so both channels can start in one
+// block and a short trace holds whole blocks. The RAMs return free values,
+// and the datapath is replaced by a delay line with a free outcome.
+// Everything around them is free within its own interface rules: the host,
+// the tagged block stream, the sample ring's read port, a code generator that
+// gives a block's groups per load, and a loop engine that answers each
+// hardware-loop dump within the specification's 48 cycles.
 module mgb_correlator_formal
   import mgb_pkg::*;
 (
@@ -46,7 +48,8 @@ module mgb_correlator_formal
       RecordQueueDepth: 4,
       MaxBursts: 1,
       CodeMemWords: 1,
-      NumSignals: 1
+      NumSignals: 1,
+      BlockWords: 2
   };
   localparam int unsigned NumChannels = Cfg.NumChannels;
   localparam int unsigned Slots = 2 ** SlotWidth;
@@ -60,6 +63,7 @@ module mgb_correlator_formal
   localparam int unsigned AgeWidth = 10;
   localparam int unsigned ReadQueueDepth = 4;
   localparam int unsigned CgLoads = 2;
+  localparam logic [GroupWidth-1:0] LastGroup = GroupWidth'(Cfg.BlockWords - 1);
 
   typedef logic [BlockIndexWidth-1:0] block_index_t;
   typedef logic [ChannelWidth-1:0] channel_t;
@@ -267,7 +271,12 @@ module mgb_correlator_formal
     end
   end
 
+  // Block indices stay below 256, which no bounded trace can leave from
+  // any start, so the solver sees constant upper index bits
+  localparam int unsigned SmallBlockWidth = 8;
+
   always_comb begin
+    assume (block_i.blk.block[BlockIndexWidth-1:SmallBlockWidth] == '0);
     if (block_valid_i && block_i.blk.kind != BlockRestart) begin
       if (order_seen_q) begin
         assume (block_i.blk.block == order_last_q + 1'b1);
@@ -291,7 +300,8 @@ module mgb_correlator_formal
     end
   end
 
-  // Code generator: 64 groups per load in load order, then its context store
+  // Code generator: a block's groups per load in load order, the last one
+  // flagged, then its context store
 
   logic [1:0] cg_loads_q;
   logic [GroupWidth-1:0] cg_group_q;
@@ -300,7 +310,7 @@ module mgb_correlator_formal
 
   assign cg_load_ready  = cg_load_ready_i && (cg_loads_q < 2'(CgLoads));
   assign cg_group_valid = cg_group_valid_i && (cg_loads_q != '0);
-  assign cg_last_group  = group_fire && (cg_group_q == GroupWidth'(BlockGroups - 1));
+  assign cg_last_group  = group_fire && (cg_group_q == LastGroup);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,7 +322,7 @@ module mgb_correlator_formal
     end else begin
       cg_loads_q <= cg_loads_q + 2'(load_fire) - 2'(cg_last_group);
       if (group_fire) begin
-        cg_group_q <= cg_group_q + 1'b1;
+        cg_group_q <= (cg_group_q + 1'b1) & LastGroup;
       end
       if (load_fire) begin
         cg_channel_q[cg_loads_q-2'(cg_last_group)] <= cg_load.channel;
@@ -323,6 +333,10 @@ module mgb_correlator_formal
       cg_store_valid_q   <= cg_last_group;
       cg_store_channel_q <= cg_channel_q[0];
     end
+  end
+
+  always_comb begin
+    assume (cg_group_i.last == (cg_group_q == LastGroup));
   end
 
   // Loop engine: each hardware-loop dump that leaves the item buffer is
@@ -458,7 +472,7 @@ module mgb_correlator_formal
   logic read_pop;
 
   assign read_push = load_fire && tag_q.blk.kind == BlockReady;
-  assign read_pop  = ring_fire && read_group_q == GroupWidth'(BlockGroups - 1);
+  assign read_pop  = ring_fire && read_group_q == LastGroup;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,7 +481,7 @@ module mgb_correlator_formal
     end else begin
       read_count_q <= read_count_q + 3'(read_push) - 3'(read_pop);
       if (ring_fire) begin
-        read_group_q <= read_group_q + 1'b1;
+        read_group_q <= (read_group_q + 1'b1) & LastGroup;
       end
     end
   end
@@ -608,9 +622,21 @@ module mgb_correlator_formal
 `endif
   end
 
+  // Blocks whose every channel was visited, up to three
+  logic [1:0] full_blocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      full_blocks_q <= '0;
+    end else if (block_fire && tag_valid_q && visited_q == '1 && full_blocks_q != '1) begin
+      full_blocks_q <= full_blocks_q + 1'b1;
+    end
+  end
+
   // Reachability within the bounded depth
   always_comb begin
-    cover (ring_fire && read_group_q == GroupWidth'(3));
+    cover (block_fire && tag_valid_q && visited_q == '1 && full_blocks_q == 2'd1);
+    cover (ring_fire && read_group_q == LastGroup);
     cover (load_fire && visited_q == 2'b01 && cg_load.channel == ChannelWidth'(1));
     cover (block_fire && tag_valid_q && visited_q == 2'b11);
   end

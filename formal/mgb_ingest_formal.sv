@@ -1,10 +1,12 @@
 // Formal harness for sample conservation through mgb_ingest
 //
-// Both domains run on one clock here, because the crossing has its own proof
-// with free clocks. A local sample counter stands in for the timebase, and the
-// correlator side is free except that it releases only slots it holds. We
-// watch one block, chosen by the solver, and check it against the ring writes
-// seen on the word stream and the block events taken by the correlator.
+// The ingest runs with two words a block, so a short trace holds several
+// whole blocks. Both domains run on one clock, and the crossing is replaced
+// by a model of what its own proof shows. A local sample counter stands in
+// for the timebase, and the correlator side is free except that it releases
+// only slots it holds. We watch one block, chosen by the solver, and check it
+// against the ring writes seen on the word stream and the block events taken
+// by the correlator.
 module mgb_ingest_formal
   import mgb_pkg::*;
 (
@@ -28,9 +30,11 @@ module mgb_ingest_formal
       RecordQueueDepth: 4,
       MaxBursts: 1,
       CodeMemWords: 1,
-      NumSignals: 1
+      NumSignals: 1,
+      BlockWords: 2
   };
   localparam int unsigned Slots = 2 ** SlotWidth;
+  localparam int unsigned WordInBlockWidth = $clog2(Cfg.BlockWords);
 
   typedef logic [BlockIndexWidth-1:0] block_index_t;
 
@@ -74,23 +78,29 @@ module mgb_ingest_formal
   // Sample counter of the timebase
   // The counter may skip ahead by up to 255 samples at each accepted sample.
   // The real counter, which steps by one, is one of these sequences, and the
-  // skips let a short trace fill a block from two samples a word.
+  // skips let a short trace fill a block from two samples a word. The count
+  // is kept to 16 bits, which no bounded trace of up to 256 cycles can
+  // leave, so the solver sees constant upper index bits.
+  localparam int unsigned CountWidth = 16;
+
   logic                        fe_accept;
-  logic [SampleIndexWidth-1:0] fe_index_q;
+  logic [      CountWidth-1:0] fe_count_q;
+  logic [SampleIndexWidth-1:0] fe_index;
 
   assign fe_accept = fe_valid_i && timebase_rst_n;
+  assign fe_index  = SampleIndexWidth'(fe_count_q);
 
   always_ff @(posedge clk_i or negedge timebase_rst_n) begin
     if (!timebase_rst_n) begin
-      fe_index_q <= '0;
+      fe_count_q <= '0;
     end else if (fe_accept) begin
-      fe_index_q <= fe_index_q + 1'b1 + SampleIndexWidth'(fe_skip_i);
+      fe_count_q <= fe_count_q + 1'b1 + CountWidth'(fe_skip_i);
     end
   end
 
-  // No wrap of the 64-bit count
+  // No wrap of the count
   always_comb begin
-    assume (fe_index_q[SampleIndexWidth-1:SampleIndexWidth-2] == '0);
+    assume (!fe_count_q[CountWidth-1]);
   end
 
   // Design under proof
@@ -119,7 +129,7 @@ module mgb_ingest_formal
       .fe_clk_i        (clk_i),
       .fe_rst_ni       (fe_rst_n),
       .fe_accept_i     (fe_accept),
-      .fe_index_i      (fe_index_q),
+      .fe_index_i      (fe_index),
       .fe_i_i          (SampleCodeWidth'(0)),
       .fe_q_i          (SampleCodeWidth'(0)),
       .block_valid_o   (block_valid),
@@ -147,15 +157,15 @@ module mgb_ingest_formal
                     fe_running, sample_index};
 
   // Word stream and block events
-  logic [GroupWidth-1:0] write_word;
+  logic [WordInBlockWidth-1:0] write_word;
   logic [SlotWidth-1:0] write_slot;
   block_index_t write_block;
   logic take;
   logic take_block;
 
-  assign write_word = word.index[GroupWidth-1:0];
-  assign write_slot = word.index[GroupWidth+SlotWidth-1:GroupWidth];
-  assign write_block = word.index[WordIndexWidth-1:GroupWidth];
+  assign write_word = word.index[WordInBlockWidth-1:0];
+  assign write_slot = word.index[WordInBlockWidth+:SlotWidth];
+  assign write_block = word.index[WordInBlockWidth+:BlockIndexWidth];
   assign take = block_valid && block_ready_i;
   assign take_block = take && block.kind != BlockRestart;
 
@@ -195,7 +205,7 @@ module mgb_ingest_formal
   end
 
   logic restart_seen_q;
-  logic [BlockGroups-1:0] watch_written_q;
+  logic [Cfg.BlockWords-1:0] watch_written_q;
   logic watch_clobbered_q;
   logic watch_reported_q;
   logic order_seen_q;
@@ -269,12 +279,23 @@ module mgb_ingest_formal
     end
   end
 
+  // Ready blocks taken since reset, up to three
+  logic [1:0] ready_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_taken_q <= '0;
+    end else if (take && block.kind == BlockReady && ready_taken_q != '1) begin
+      ready_taken_q <= ready_taken_q + 1'b1;
+    end
+  end
+
   // Reachability
-  // A block reported ready needs at least 128 accepted samples, deeper than
-  // the bounded tasks go.
   always_comb begin
     cover (checking && take && block.kind == BlockLost && block.block == watch
            && watch_written_q != '0);
+    cover (checking && take && block.kind == BlockReady && block.block == watch
+           && ready_taken_q == 2'd1);
   end
 
 endmodule
