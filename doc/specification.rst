@@ -514,6 +514,41 @@ last visit of a lost block (truncated dump, loop-init, measurement, command
 cancelled, commit applied, loop mode changed, block lost), and at most one
 dump item.
 
+Short block
+-----------
+
+The configuration field ``BlockWords`` gives the words in a block. The
+engine uses 64, and ``mgb_top`` refuses any other value. The proofs of
+sample conservation and of the scheduler use 2 words (16 samples), so that
+a trace of a few dozen cycles holds several whole blocks. A short block
+must be a power of two from 2 to 64 words.
+
+With ``BlockWords = W``, block ``b`` holds words ``Wb`` to ``Wb+W-1``, and
+word ``w`` of the block is written to ring address ``64 * slot + w``, so
+only the first ``W`` words of each slot are used. The ingest, its block
+events and the correlator's ring reads keep every rule of the full block:
+
+* a block is ready when all ``W`` of its words reached its own slot, and
+  lost otherwise;
+* every block gets one event, in block order, with block 0 after a restart
+  marker;
+* a ring slot is written only while the ingest owns it, and the
+  correlator releases it once, after the last read of its block;
+* a streaming visit of a ready block reads the ``W`` words of the slot
+  once each, in order, and channels are visited in increasing order.
+
+The progress bound of `Per-block progress`_ is kept unchanged. The
+80-cycle visit budget is meant to hold a visit that waits for the loop
+engine's 48 cycles, and that wait does not shrink with the block.
+
+What counts samples from the start of a block does not follow the short
+block: the carrier and code NCO steps of a visit, the code generator's 64
+groups, the tap sums, and the offsets and sample indices of dumps,
+measurements and epochs. The datapath and the code generator are built
+for 64 words only, and the proofs replace them with models (the
+datapath's outcome is free, and the code generator gives ``W`` groups a
+visit).
+
 Acquisition
 -----------
 

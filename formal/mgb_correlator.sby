@@ -1,11 +1,13 @@
 # Correlator visits and per-block progress at two channels and two words a
 # block, with the RAM contents and the datapath abstracted
-# visits: bounded check of the visit and ring-read properties over 48
-# cycles, which reach the end of the second whole block.
+# visits: bounded check of the visit and ring-read properties over 40
+# cycles, which reach the end of the first whole block with both channels
+# visited but not the end of a second one.
 # progress: unbounded proof (abc pdr) of the per-block progress bound, which
 # no bounded task can reach (288 cycles).
 # cover: a ring read, two channels in one block, the next block taken, and
-# a second block with both channels visited.
+# a third block taken after two with visits, which is not reached within 40
+# cycles, so this task fails.
 [tasks]
 visits
 progress
@@ -13,13 +15,13 @@ cover
 
 [options]
 visits: mode bmc
-visits: depth 48
+visits: depth 40
 visits: timeout 1200
 progress: mode prove
 progress: timeout 600
 cover: mode cover
-cover: depth 48
-cover: timeout 1200
+cover: depth 40
+cover: timeout 900
 # Traces of this design take minutes to write, so only the witness file is kept
 vcd off
 

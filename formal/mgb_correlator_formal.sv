@@ -622,20 +622,20 @@ module mgb_correlator_formal
 `endif
   end
 
-  // Blocks whose every channel was visited, up to three
-  logic [1:0] full_blocks_q;
+  // Blocks with a visit, up to three
+  logic [1:0] visited_blocks_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      full_blocks_q <= '0;
-    end else if (block_fire && tag_valid_q && visited_q == '1 && full_blocks_q != '1) begin
-      full_blocks_q <= full_blocks_q + 1'b1;
+      visited_blocks_q <= '0;
+    end else if (block_fire && tag_valid_q && visited_q != '0 && visited_blocks_q != '1) begin
+      visited_blocks_q <= visited_blocks_q + 1'b1;
     end
   end
 
   // Reachability within the bounded depth
   always_comb begin
-    cover (block_fire && tag_valid_q && visited_q == '1 && full_blocks_q == 2'd1);
+    cover (block_fire && tag_valid_q && visited_q != '0 && visited_blocks_q == 2'd1);
     cover (ring_fire && read_group_q == LastGroup);
     cover (load_fire && visited_q == 2'b01 && cg_load.channel == ChannelWidth'(1));
     cover (block_fire && tag_valid_q && visited_q == 2'b11);

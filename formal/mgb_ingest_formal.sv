@@ -248,6 +248,7 @@ module mgb_ingest_formal
   assign checking = rst_n && !restart_seen_q;
 
   always_comb begin
+`ifndef REPORTED
     if (rst_n) begin
       // A ring slot held by the correlator is never written
       assert (!(word_valid && held_q[write_slot]));
@@ -270,13 +271,18 @@ module mgb_ingest_formal
 
       // Exactly one event per block
       assert (!(take_block && block.block == watch && watch_reported_q));
-
+    end
+`else
+    // These two take the solver far longer than the others, so the
+    // script checks them in a task of their own
+    if (checking) begin
       // A block with words in the ring is never passed over without an event
       assert (!(take_block && block.block > watch && watch_written_q != '0 && !watch_reported_q));
 
       // Nothing written once its block has been reported
       assert (!(word_valid && write_block == watch && watch_reported_q));
     end
+`endif
   end
 
   // Ready blocks taken since reset, up to three
