@@ -152,8 +152,12 @@ formal:
 	    status=FAIL; failed=$$((failed + 1)); \
 	  fi; \
 	  echo "$$status $$name ($$(( $$(date +%s) - start )) s, log $(BUILD_DIR)/formal/$$name.log)"; \
-	  sed -n 's/^SBY [0-9:]* \[\(.*\)\] summary: Elapsed clock time \[H:MM:SS (secs)\]: .*(\([0-9]*\)).*/  \1 \2 s/p; \
-	    s/^SBY [0-9:]* \[\(.*\)\] DONE (\([A-Z]*\).*/  \1 \2/p' $$log; \
+	  awk '/\] summary: Elapsed clock time/ { t = $$NF; gsub(/[()]/, "", t); n = $$3; \
+	      gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); secs[n] = t } \
+	    /\] DONE \(/ { n = $$3; gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); r = $$5; \
+	      gsub(/[(,]/, "", r); result[n] = r; order[++count] = n } \
+	    END { for (i = 1; i <= count; i++) \
+	      printf "  %s %s %s s\n", order[i], result[order[i]], secs[order[i]] }' $$log; \
 	done; \
 	test $$failed -eq 0
 
