@@ -1,13 +1,11 @@
 # Correlator visits and per-block progress at two channels and two words a
 # block, with the RAM contents and the datapath abstracted
-# visits: bounded check of the visit and ring-read properties over 40
-# cycles, which reach the end of the first whole block with both channels
-# visited but not the end of a second one.
+# visits: bounded check of the visit and ring-read properties over 44
+# cycles, which reach a third block taken after two blocks with visits.
 # progress: unbounded proof (abc pdr) of the per-block progress bound, which
 # no bounded task can reach (288 cycles).
 # cover: a ring read, two channels in one block, the next block taken, and
-# a third block taken after two with visits, which is not reached within 40
-# cycles, so this task fails.
+# a third block taken after two with visits (at cycle 43).
 [tasks]
 visits
 progress
@@ -15,12 +13,12 @@ cover
 
 [options]
 visits: mode bmc
-visits: depth 40
+visits: depth 44
 visits: timeout 1200
 progress: mode prove
 progress: timeout 600
 cover: mode cover
-cover: depth 40
+cover: depth 44
 cover: timeout 900
 # Traces of this design take minutes to write, so only the witness file is kept
 vcd off
