@@ -7,19 +7,20 @@
 # cover: a ring read, two channels in one block, the next block taken, and
 # a third block taken after two with visits (at cycle 43).
 [tasks]
-visits
 progress
+visits
 cover
 
 [options]
 visits: mode bmc
 visits: depth 44
-visits: timeout 1200
+visits: timeout 1800
 progress: mode prove
 progress: timeout 600
 cover: mode cover
 cover: depth 44
-cover: timeout 900
+cover: timeout 1800
+# A task's time-out counts from its start, including any wait for a job slot.
 # Traces of this design take minutes to write, so only the witness file is kept
 vcd off
 

@@ -6,23 +6,25 @@
 # cover: a lost block after some of its words were written, and a second
 # ready block taken.
 [tasks]
+cover
 bmc
 reported
-cover
 
 [options]
 bmc: mode bmc
 bmc: depth 20
-bmc: timeout 900
+bmc: timeout 1200
 reported: mode bmc
 reported: depth 20
 reported: timeout 900
 cover: mode cover
 cover: depth 20
-cover: timeout 600
+cover: timeout 300
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+reported: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -D FORMAL --top mgb_ingest_formal mgb_pkg.sv mgb_reset_sync.sv mgb_cdc_fifo_abstract.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv
