@@ -553,13 +553,17 @@ The bounded proofs count their depth in core cycles from reset. The ingest
 proof runs 20 cycles, and its cover takes a second ready block at cycle 18,
 so every rule above is checked on a block that follows a whole block
 through the ring and the event queue. Those 20 cycles do not reach the
-reuse of a ring slot (the fifth block) or a full event queue. The
+reuse of a ring slot (the fifth block) or a full event queue. The two rules
+that a block with words in the ring gets its event and that nothing is
+written for it afterwards are checked in a task of their own, which has
+not finished at 20 cycles (its solver got through the first 18). The
 correlator's visit proof runs 44 cycles, and its cover takes a third block
 at cycle 43 after two blocks with visits, so the visit and ring-read rules
 are checked across two whole blocks and the hand-over between them. The
 progress
 bound (288 cycles with two channels) is out of reach of any bounded check,
-so it has an unbounded proof only.
+so it has an unbounded proof only, and that proof has not finished within
+its time-out of 600 seconds.
 
 Acquisition
 -----------
