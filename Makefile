@@ -7,6 +7,12 @@
 # test    Builds and runs every bench in BENCHES through the build and run
 #         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time.
 #         build-<bench> and run-<bench> do one of them.
+# coverage  Line and branch coverage of rtl/ from the runs of the last
+#         make test, per unit and in total, with the exclusions of
+#         dv/coverage/exclusions.txt, and the cover points of
+#         dv/coverage/cover_points.txt. It fails below COVERAGE_MIN percent
+#         and runs make test first when the data is missing or older than
+#         the sources.
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby.
 # synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
@@ -45,6 +51,13 @@ BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_f
 
 FORMAL := $(wildcard formal/*.sby)
 
+# The benches are built with line, branch and cover-property coverage unless
+# COVERAGE=0. A bench built one way is not rebuilt the other way by itself,
+# so change it only on a clean build folder.
+COVERAGE ?= 1
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_MIN ?= 90
+
 # The benches' C++ goes through ccache when it is installed. A mutant copy
 # shares the cache of the tree it was made from, and paths are hashed
 # relative to the root of each tree, so the copy only compiles the objects
@@ -60,7 +73,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter clean
+.PHONY: all lint elab test coverage formal mutants synth acq-model acq-peaks acq jitter clean
 
 all: lint test elab
 
@@ -111,21 +124,45 @@ test:
 
 test-%:
 	@dir=$(abspath $(BUILD_DIR))/tests/$*; mkdir -p $$dir; \
-	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir build > $$dir/build.log 2>&1; then \
+	rm -rf $$dir/coverage; \
+	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build \
+	    > $$dir/build.log 2>&1; then \
 	  { echo "FAIL $* (build, see $$dir/build.log)"; tail -n 20 $$dir/build.log; } > $$dir/result; \
-	elif $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir SEED=$(SEED) run > $$dir/run.log 2>&1 && \
+	elif $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir SEED=$(SEED) \
+	    $(if $(COVERAGE_FLAGS),COVERAGE_DIR=$$dir/coverage) run > $$dir/run.log 2>&1 && \
 	    grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$$' $$dir/run.log; then \
 	  echo "PASS $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1)" > $$dir/result; \
 	else \
 	  { echo "FAIL $* (see $$dir/run.log)"; tail -n 30 $$dir/run.log; } > $$dir/result; \
 	fi
 
+# Coverage reads the data that make test left in each bench's folder, and
+# runs make test first when a verdict is missing or older than the sources.
+COVERAGE_BENCHES := $(filter-out model tb_plant,$(BENCHES))
+COVERAGE_SOURCES := Makefile $(shell find rtl dv -type f 2> /dev/null)
+
+coverage:
+	@stale=0; \
+	for bench in $(COVERAGE_BENCHES); do \
+	  result=$(abspath $(BUILD_DIR))/tests/$$bench/result; \
+	  if [ ! -f $$result ] || [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
+	    stale=1; \
+	  fi; \
+	done; \
+	if [ $$stale -eq 1 ]; then $(MAKE) --no-print-directory test || true; fi
+	python3 dv/coverage/report.py --build $(abspath $(BUILD_DIR)) --benches $(COVERAGE_BENCHES) \
+	  --minimum $(COVERAGE_MIN) --out $(abspath $(BUILD_DIR))/coverage
+
 build-%:
 	@mkdir -p $(BUILD_DIR)/tests/$*
-	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* build
+	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* \
+	  COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build
 
+# A run outside make test keeps its coverage data apart from the data that
+# make coverage reads.
 run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
+	  $(if $(COVERAGE_FLAGS),COVERAGE_DIR=$(abspath $(BUILD_DIR))/tests/$*/coverage-run) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
 jitter:

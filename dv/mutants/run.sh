@@ -4,7 +4,8 @@
 # The test column is BENCH:TEST, where TEST "all" runs the bench's whole run
 # target. A mutant is killed when its bench builds and the test then fails.
 # A build failure or a line that cannot be found counts as a failure of this
-# run, so the table gets fixed.
+# run, so the table gets fixed. Every named test must pass on the unchanged
+# design before any mutant runs.
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -94,6 +95,56 @@ if [ "$total" -eq 0 ]; then
   echo "no mutant rows selected"
   exit 1
 fi
+# Each named test must pass on the unchanged design first, or a broken test
+# would count as a kill. The tests' own build is reused when it is newer than
+# every source, and the top-level tests run together in one call.
+baseline_dir="$work/baseline"
+rm -rf "$baseline_dir"
+mkdir -p "$baseline_dir"
+baseline_failed=0
+for bench in $(cut -f6 "$rows" | cut -d: -f1 | sort -u); do
+  result="$root/build/tests/$bench/result"
+  if [ ! -f "$result" ] ||
+      [ -n "$(find "$root/rtl" "$root/dv" "$root/Makefile" -newer "$result" -print -quit)" ]; then
+    if ! make -C "$root" "build-$bench" > "$baseline_dir/$bench.build.log" 2>&1; then
+      echo "baseline $bench: NOT BUILT (see $baseline_dir/$bench.build.log)"
+      baseline_failed=$((baseline_failed + 1))
+      continue
+    fi
+  fi
+  names=$(awk -F'\t' -v bench="$bench" '$6 ~ "^" bench ":" { sub(/^[^:]*:/, "", $6); print $6 }' "$rows" |
+    sort -u)
+  if [ "$bench" = "tb_top" ]; then
+    log="$baseline_dir/tb_top.log"
+    make -C "$root" TESTS="$(echo $names)" run-tb_top > "$log" 2>&1
+    for name in $names; do
+      if grep -q "^PASS $name\$" "$log"; then
+        echo "baseline tb_top:$name: passed"
+      else
+        echo "baseline tb_top:$name: FAILED (see $log)"
+        baseline_failed=$((baseline_failed + 1))
+      fi
+    done
+    continue
+  fi
+  for name in $names; do
+    plusargs=""
+    [ "$name" = "all" ] || plusargs="+test=$name"
+    log="$baseline_dir/$bench-$name.log"
+    if make -C "$root" TESTS="$name" PLUSARGS="$plusargs" "run-$bench" > "$log" 2>&1 &&
+        grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$' "$log"; then
+      echo "baseline $bench:$name: passed"
+    else
+      echo "baseline $bench:$name: FAILED (see $log)"
+      baseline_failed=$((baseline_failed + 1))
+    fi
+  done
+done
+if [ "$baseline_failed" -ne 0 ]; then
+  echo "$baseline_failed tests fail on the unchanged design, so no mutant is run"
+  exit 1
+fi
+
 results=$(mktemp)
 tr '\n' '\0' < "$rows" | xargs -0 -P "$jobs" -I{} bash -c \
   'IFS=$'"'"'\t'"'"' read -r id file line old new test <<< "$1"; run_one "$id" "$file" "$line" "$old" "$new" "$test"' _ {} \

@@ -6,6 +6,11 @@ BUILD    ?= $(BUILD_DIR)
 PLUSARGS ?=
 SEED     ?= 1
 
+# Coverage instrumentation and the data file of a run, both empty by default
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
+
 RTL := $(ROOT)/rtl/mgb_pkg.sv \
        $(wildcard $(ROOT)/rtl/prim/*.sv) \
        $(wildcard $(ROOT)/rtl/codegen/*.sv) \
@@ -15,7 +20,7 @@ CXX_SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_dpi.cpp
                $(ROOT)/dv/model/mgb_model_loop.cpp $(ROOT)/dv/model/mgb_model_loop_dpi.cpp \
                $(ROOT)/dv/tb_corr/tb_corr_dpi.cpp
 
-VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb_corr \
+VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb_corr $(COVERAGE_FLAGS) \
                    --x-assign unique --x-initial unique \
                    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                    -I$(ROOT)/dv/tb_corr --output-split 4000 \
@@ -39,7 +44,8 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+lim
 test: $(BUILD)/Vtb_corr run
 
 run:
-	$(BUILD)/Vtb_corr $(RUNFLAGS) $(PLUSARGS)
+	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
+	$(BUILD)/Vtb_corr $(RUNFLAGS) $(COVERAGE_ARG) $(PLUSARGS)
 
 test-long: $(BUILD)/Vtb_corr
 	$(BUILD)/Vtb_corr $(RUNFLAGS) +long $(PLUSARGS)

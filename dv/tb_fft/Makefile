@@ -6,6 +6,11 @@ BUILD     ?= $(BUILD_DIR)
 PLUSARGS  ?=
 SEED      ?= 1
 
+# Coverage instrumentation and the data file of a run, both empty by default
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
+
 # Vectors come from the acquisition model, with the arithmetic of the FFT
 # section of the acquisition document.
 VECTORS   ?= $(BUILD)/vectors
@@ -20,7 +25,7 @@ CXX_SOURCES := $(ROOT)/dv/tb_fft/tb_fft_dpi.cpp
 
 # An elaboration $error of the design's own parameter checks stays fatal,
 # as it is in lint and synthesis
-VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module tb_fft \
+VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module tb_fft $(COVERAGE_FLAGS) \
                    --x-assign unique --x-initial unique \
                    -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                    -CFLAGS "-O2 -std=c++17"
@@ -44,7 +49,8 @@ vectors:
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000000
 
 run: vectors
-	$(BUILD)/Vtb_fft $(RUNFLAGS) +vectors=$(VECTORS) $(PLUSARGS)
+	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
+	$(BUILD)/Vtb_fft $(RUNFLAGS) +vectors=$(VECTORS) $(COVERAGE_ARG) $(PLUSARGS)
 
 test: $(BUILD)/Vtb_fft run
 

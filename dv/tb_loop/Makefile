@@ -7,6 +7,11 @@ PLUSARGS  ?=
 SEED      ?= 1
 TESTS     ?=
 
+# Coverage instrumentation and the data file of a run, both empty by default
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
+
 # file list of the engine, paths relative to the repository root
 LOOP_LIST ?= -f rtl/loop.f
 
@@ -17,7 +22,7 @@ DEPENDS := $(wildcard $(ROOT)/rtl/loop.f $(ROOT)/rtl/loop/*.sv $(ROOT)/rtl/prim/
            $(ROOT)/rtl/mgb_pkg.sv $(addprefix $(ROOT)/,$(BENCH) $(CXX_SOURCES)) \
            $(wildcard $(ROOT)/dv/tb_loop/*.svh $(ROOT)/dv/model/*.h)
 
-VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module tb_loop \
+VERILATOR_FLAGS := --binary --timing --assert -j 2 --top-module tb_loop $(COVERAGE_FLAGS) \
                    --x-assign unique --x-initial unique \
                    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                    -Idv/tb_loop --output-split 4000 \
@@ -42,7 +47,8 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+lim
 test: $(BUILD)/Vtb_loop run
 
 run:
-	$(BUILD)/Vtb_loop $(RUNFLAGS) $(PLUSARGS)
+	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
+	$(BUILD)/Vtb_loop $(RUNFLAGS) $(COVERAGE_ARG) $(PLUSARGS)
 
 test-long: $(BUILD)/Vtb_loop
 	$(BUILD)/Vtb_loop $(RUNFLAGS) +long $(PLUSARGS)

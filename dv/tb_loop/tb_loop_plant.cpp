@@ -7,6 +7,9 @@
 #include <random>
 
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -186,8 +189,12 @@ void plant_errors(void *handle, double *phase_error, double *freq_error, double 
 // assertion failures counted by the simulator
 int tb_error_count() { return Verilated::threadContextp()->errorCount(); }
 
+// exit() skips the end of the generated main, so coverage is written here
 void tb_exit(int code) {
   std::fflush(stdout);
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
   std::exit(code);
 }
 

@@ -7,6 +7,11 @@ SEED      ?= 1
 PLUSARGS  ?=
 TESTS     ?=
 
+# Coverage instrumentation and the data file of a run, both empty by default
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
+
 RTL := $(ROOT)/rtl/loop/mgb_loop_tables_pkg.sv \
        $(ROOT)/rtl/loop/mgb_loop_cordic.sv \
        $(ROOT)/rtl/loop/mgb_loop_mac.sv \
@@ -23,7 +28,7 @@ build: $(BUILD_DIR)/Vtb_loop_arith
 
 $(BUILD_DIR)/Vtb_loop_arith: $(RTL) $(BENCH) $(CXX_SOURCES)
 	mkdir -p $(BUILD_DIR)
-	$(VERILATOR) --binary --timing --assert -j 2 --top-module tb_loop_arith \
+	$(VERILATOR) --binary --timing --assert -j 2 --top-module tb_loop_arith $(COVERAGE_FLAGS) \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  -CFLAGS "-O2 -std=c++17" \
 	  --Mdir $(BUILD_DIR)/obj -o $(BUILD_DIR)/Vtb_loop_arith \
@@ -31,7 +36,8 @@ $(BUILD_DIR)/Vtb_loop_arith: $(RTL) $(BENCH) $(CXX_SOURCES)
 
 # Random initial state in every flop; assertion failures stop the run
 run:
-	$(BUILD_DIR)/Vtb_loop_arith +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
+	$(BUILD_DIR)/Vtb_loop_arith +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(COVERAGE_ARG) \
 	  $(if $(TESTS),+tests=$(TESTS)) $(PLUSARGS)
 
 clean:

@@ -4,6 +4,11 @@ ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD_DIR ?= $(ROOT)/build/tb_regs
 VERILATOR ?= verilator
 VERILATOR_JOBS ?= 2
+
+# Coverage instrumentation and the data file of a run, both empty by default
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
 HEADER_DIR ?= $(ROOT)/sw/include
 HEADER    := $(HEADER_DIR)/mgb_regs.h
 TABLE     := $(BUILD_DIR)/mgb_regs_table.inc
@@ -31,7 +36,8 @@ SOURCES := \
 test: build run
 
 run:
-	$(BUILD_DIR)/tb_regs
+	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
+	$(BUILD_DIR)/tb_regs $(COVERAGE_ARG)
 
 build: $(BUILD_DIR)/tb_regs
 
@@ -41,7 +47,7 @@ $(TABLE): $(HEADER)
 	sed -n 's/^#define \(MGB_[A-Z0-9_]*\)[ \t].*/MGB_ENTRY(\1)/p' $< > $@
 
 $(BUILD_DIR)/tb_regs: $(SOURCES) $(wildcard $(ROOT)/dv/tb_regs/*.svh) $(HEADER) $(TABLE)
-	$(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal --top-module tb_regs \
+	$(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal --top-module tb_regs $(COVERAGE_FLAGS) \
 	  -I$(ROOT)/dv/tb_regs \
 	  -CFLAGS "-O1 -I$(HEADER_DIR) -I$(BUILD_DIR)" \
 	  --Mdir $(BUILD_DIR)/obj -o $(BUILD_DIR)/tb_regs $(SOURCES)

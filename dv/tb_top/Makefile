@@ -8,6 +8,10 @@ SEED      ?= 1
 TESTS     ?=
 PLUSARGS  ?=
 
+# Coverage instrumentation and the data file of a run, both empty by default
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+
 OBJ := $(BUILD_DIR)/obj
 
 .PHONY: test build run
@@ -22,14 +26,14 @@ test: build run
 # fast without it.
 VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 BIG_FLAGS = -I. -I$(VROOT)/include -I$(VROOT)/include/vltstd -I$(ROOT)/dv/model \
-  -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=1 -DVM_TRACE=0 -DVM_TRACE_FST=0 \
+  -DVERILATOR=1 -DVM_COVERAGE=$(if $(strip $(COVERAGE_FLAGS)),1,0) -DVM_SC=0 -DVM_TIMING=1 -DVM_TRACE=0 -DVM_TRACE_FST=0 \
   -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -DVL_TIME_CONTEXT -faligned-new \
   -fcf-protection=none -w -fcoroutines -O0 -include Vtb_top__pch.h
 
 build:
 	mkdir -p $(OBJ)
 	cd $(ROOT) && $(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique -fno-gate --output-split 20000 --top-module tb_top \
+	  --x-assign unique --x-initial unique -fno-gate --output-split 20000 --top-module tb_top $(COVERAGE_FLAGS) \
 	  -f dv/tb_top/bench.f -CFLAGS "-O2 -I$(ROOT)/dv/model" --Mdir $(OBJ) -o Vtb_top
 	$(MAKE) -C $(OBJ) -f Vtb_top.mk Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
 	cd $(OBJ) && for f in $$(find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +4M); do \
@@ -38,5 +42,5 @@ build:
 	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j 4
 
 run:
-	SEED=$(SEED) TESTS="$(TESTS)" bash $(ROOT)/dv/tb_top/run_tests.sh $(OBJ)/Vtb_top $(BUILD_DIR)/logs $(JOBS) \
+	SEED=$(SEED) TESTS="$(TESTS)" COVERAGE_DIR="$(COVERAGE_DIR)" bash $(ROOT)/dv/tb_top/run_tests.sh $(OBJ)/Vtb_top $(BUILD_DIR)/logs $(JOBS) \
 	  $(PLUSARGS)

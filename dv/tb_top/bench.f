@@ -14,6 +14,7 @@ dv/sva/mgb_conservation_sva.sv
 dv/sva/mgb_visits_sva.sv
 dv/sva/mgb_progress_sva.sv
 dv/sva/mgb_sva_bind.sv
+dv/tb_top/tb_top_cover.sv
 dv/plant/mgb_fe_model.cpp
 dv/model/mgb_model.cpp
 dv/model/mgb_model_dpi.cpp

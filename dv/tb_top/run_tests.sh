@@ -1,7 +1,8 @@
 #!/bin/bash
 # Runs the top-level tests, one process each, and prints 'N passed, M failed'.
 # Usage: run_tests.sh BINARY LOGDIR [JOBS] [plusargs...]
-# TESTS (space separated) selects tests instead of tests.txt, SEED the seed.
+# TESTS (space separated) selects tests instead of tests.txt, SEED the seed,
+# and COVERAGE_DIR, when set, receives each test's coverage data.
 binary=$1
 logdir=$2
 jobs=${3:-8}
@@ -11,7 +12,12 @@ mkdir -p "$logdir"
 
 if [ -n "${MGB_ONE_TEST:-}" ]; then
   name=$MGB_ONE_TEST
-  "$binary" +test="$name" +verilator+rand+reset+2 +verilator+seed+"${SEED:-1}" "$@" \
+  coverage=()
+  if [ -n "${COVERAGE_DIR:-}" ]; then
+    mkdir -p "$COVERAGE_DIR"
+    coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$name.dat")
+  fi
+  "$binary" +test="$name" +verilator+rand+reset+2 +verilator+seed+"${SEED:-1}" "${coverage[@]}" "$@" \
     > "$logdir/$name.log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS $name\$" "$logdir/$name.log"; then
