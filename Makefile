@@ -158,11 +158,10 @@ build-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* \
 	  COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build
 
-# A run outside make test keeps its coverage data apart from the data that
-# make coverage reads.
+# A run outside make test leaves its coverage data in coverage-run, apart
+# from the data that make coverage reads.
 run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
-	  $(if $(COVERAGE_FLAGS),COVERAGE_DIR=$(abspath $(BUILD_DIR))/tests/$*/coverage-run) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
 jitter:

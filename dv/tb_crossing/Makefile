@@ -5,9 +5,9 @@ BUILD_DIR ?= $(ROOT)/build/tb_crossing
 VERILATOR ?= verilator
 SEED      ?= 1
 
-# Coverage instrumentation and the data file of a run, both empty by default
+# Coverage instrumentation, off by default, and the folder of the data of a run
 COVERAGE_FLAGS ?=
-COVERAGE_DIR ?=
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
 
 .PHONY: test build run

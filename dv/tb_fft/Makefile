@@ -6,9 +6,9 @@ BUILD     ?= $(BUILD_DIR)
 PLUSARGS  ?=
 SEED      ?= 1
 
-# Coverage instrumentation and the data file of a run, both empty by default
+# Coverage instrumentation, off by default, and the folder of the data of a run
 COVERAGE_FLAGS ?=
-COVERAGE_DIR ?=
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
 
 # Vectors come from the acquisition model, with the arithmetic of the FFT

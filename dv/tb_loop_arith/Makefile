@@ -7,9 +7,9 @@ SEED      ?= 1
 PLUSARGS  ?=
 TESTS     ?=
 
-# Coverage instrumentation and the data file of a run, both empty by default
+# Coverage instrumentation, off by default, and the folder of the data of a run
 COVERAGE_FLAGS ?=
-COVERAGE_DIR ?=
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
 
 RTL := $(ROOT)/rtl/loop/mgb_loop_tables_pkg.sv \

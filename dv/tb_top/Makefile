@@ -8,9 +8,9 @@ SEED      ?= 1
 TESTS     ?=
 PLUSARGS  ?=
 
-# Coverage instrumentation and the data file of a run, both empty by default
+# Coverage instrumentation, off by default, and the folder of the data of a run
 COVERAGE_FLAGS ?=
-COVERAGE_DIR ?=
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 
 OBJ := $(BUILD_DIR)/obj
 
