@@ -23,6 +23,17 @@ mkdir -p "$work"
 # Copies share the compiler cache of this tree, which the tests may have filled
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
+# Make arguments that pick one test, or none for the whole run target
+selection() {
+  [ "$1" = "all" ] || printf 'TESTS=%s PLUSARGS=+test=%s' "$1" "$1"
+}
+
+# A run passes when it reports a pass and at least one test, so an empty
+# selection never counts
+passed() {
+  grep -Eq '^(PASS|[1-9][0-9]* passed, 0 failed)$' "$1"
+}
+
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy="$work/m$id"
@@ -47,15 +58,13 @@ run_one() {
   NEW="$indent$new" LINE="$target" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' \
     "$copy/$file"
 
-  local bench=${test%%:*} name=${test#*:} plusargs=""
-  [ "$name" = "all" ] || plusargs="+test=$name"
+  local bench=${test%%:*} name=${test#*:}
   if ! make -C "$copy" BUILD_DIR="$copy/build" "build-$bench" > "$copy/build.log" 2>&1; then
     echo "mutant $id: NOT BUILT ($bench)"
     return 2
   fi
-  if timeout 900 make -C "$copy" BUILD_DIR="$copy/build" TESTS="$name" PLUSARGS="$plusargs" \
-      "run-$bench" > "$copy/run.log" 2>&1 &&
-      grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$' "$copy/run.log"; then
+  if timeout 900 make -C "$copy" BUILD_DIR="$copy/build" $(selection "$name") \
+      "run-$bench" > "$copy/run.log" 2>&1 && passed "$copy/run.log"; then
     echo "mutant $id: SURVIVED ($test) $file:$target"
     return 1
   fi
@@ -63,7 +72,7 @@ run_one() {
   rm -rf "$copy"
   return 0
 }
-export -f run_one
+export -f run_one selection passed
 export root work
 
 # A row with a waiver is not run; its reason is printed instead
@@ -128,11 +137,8 @@ for bench in $(cut -f6 "$rows" | cut -d: -f1 | sort -u); do
     continue
   fi
   for name in $names; do
-    plusargs=""
-    [ "$name" = "all" ] || plusargs="+test=$name"
     log="$baseline_dir/$bench-$name.log"
-    if make -C "$root" TESTS="$name" PLUSARGS="$plusargs" "run-$bench" > "$log" 2>&1 &&
-        grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$' "$log"; then
+    if make -C "$root" $(selection "$name") "run-$bench" > "$log" 2>&1 && passed "$log"; then
       echo "baseline $bench:$name: passed"
     else
       echo "baseline $bench:$name: FAILED (see $log)"
