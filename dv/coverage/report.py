@@ -177,6 +177,7 @@ def main():
                 fail(f"{os.path.relpath(path, ROOT)} turns coverage off in the source")
 
     normalized = []
+    excluded_files = set()
     cover_hits = {}
     cover_seen = {}
     runs = 0
@@ -209,6 +210,7 @@ def main():
                         excluded = True
                         break
                 if excluded:
+                    excluded_files.add(path)
                     continue
                 fields["f"] = path
                 fields.pop("h", None)
@@ -258,6 +260,19 @@ def main():
             except ValueError:
                 fail(f"{info}:{number}: cannot parse: {text}")
 
+    # A module that no bench elaborates has no points at all, so it would
+    # drop out of the figures instead of counting as missed
+    measured = {path for path, _ in lines} | {path for path, *_ in branches}
+    measured |= excluded_files
+    unmeasured = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True)):
+        relative = os.path.relpath(path, ROOT)
+        with open(path) as source:
+            has_logic = re.search(r"^\s*(always|always_ff|always_comb|always_latch)\b",
+                                  source.read(), re.MULTILINE)
+        if has_logic and relative not in measured:
+            unmeasured.append(relative)
+
     units = {}
     for (path, line), count in lines.items():
         entry = units.setdefault(unit_of(path), [0, 0, 0, 0])
@@ -292,6 +307,8 @@ def main():
     for exclusion in exclusions:
         print(f"excluded {exclusion.used:5} points: {exclusion.path} | {exclusion.where}")
 
+    for path in unmeasured:
+        print(f"FAIL {path} has logic but no coverage point in any bench")
     failed = []
     print("cover points")
     for name, (_, bench, _) in sorted(cover_names.items()):
@@ -313,6 +330,8 @@ def main():
         verdict = False
     if failed:
         print(f"FAIL {len(failed)} of {len(cover_names)} cover points not hit")
+        verdict = False
+    if unmeasured:
         verdict = False
     print(f"gaps listed in {os.path.relpath(os.path.join(args.out, 'gaps.txt'), ROOT)}")
     print("PASS coverage" if verdict else "FAIL coverage")
