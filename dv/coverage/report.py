@@ -133,6 +133,9 @@ def repository_path(name, data_file):
         relative = name[name.index(marker) + 1:]
         if os.path.isfile(os.path.join(ROOT, relative)):
             return relative
+    # Simulator library code lies outside the repository and is not measured
+    if os.path.isabs(name) and os.path.isfile(name):
+        return name
     if not os.path.isabs(name) and "/" not in name:
         return name
     fail(f"{data_file}: point in unknown file {name}")
