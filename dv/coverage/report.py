@@ -235,8 +235,12 @@ def main():
                 if excluded:
                     excluded_files.add(path)
                     continue
+                # One point per place in the source, whatever the parameters
+                # of the module copy that reached it
                 fields["f"] = path
                 fields.pop("h", None)
+                if "page" in fields:
+                    fields["page"] = re.sub(r"__.*$", "", fields["page"])
                 kept.append(f"C '{encode(fields)}' {count}")
         out_file = os.path.join(args.out, f"{bench}.dat")
         with open(out_file, "w") as out:
