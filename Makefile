@@ -139,7 +139,8 @@ test-%:
 # Coverage reads the data that make test left in each bench's folder, and
 # runs make test first when a verdict is missing or older than the sources.
 COVERAGE_BENCHES := $(filter-out model tb_plant,$(BENCHES))
-COVERAGE_SOURCES := Makefile $(shell find rtl dv -type f 2> /dev/null)
+COVERAGE_SOURCES := Makefile $(shell find rtl dv -path dv/mutants -prune -o -path dv/coverage -prune -o \
+  -type f -print 2> /dev/null)
 
 coverage:
 	@stale=0; \

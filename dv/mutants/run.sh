@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Apply each mutant of mutants.tsv to a copy of the tree and run its test.
 # usage: run.sh [UNIT...]   (no argument: every row)
+# MUTANT_BASELINE_ONLY=1 stops after the named tests have run on the
+# unchanged design.
 # The test column is BENCH:TEST, where TEST "all" runs the bench's whole run
 # target. A mutant is killed when its bench builds and the test then fails.
 # A build failure or a line that cannot be found counts as a failure of this
@@ -114,7 +116,8 @@ baseline_failed=0
 for bench in $(cut -f6 "$rows" | cut -d: -f1 | sort -u); do
   result="$root/build/tests/$bench/result"
   if [ ! -f "$result" ] ||
-      [ -n "$(find "$root/rtl" "$root/dv" "$root/Makefile" -newer "$result" -print -quit)" ]; then
+      [ -n "$(find "$root/rtl" "$root/dv" "$root/Makefile" -path "$root/dv/mutants" -prune -o \
+        -path "$root/dv/coverage" -prune -o -newer "$result" -print -quit)" ]; then
     if ! make -C "$root" "build-$bench" > "$baseline_dir/$bench.build.log" 2>&1; then
       echo "baseline $bench: NOT BUILT (see $baseline_dir/$bench.build.log)"
       baseline_failed=$((baseline_failed + 1))
@@ -149,6 +152,10 @@ done
 if [ "$baseline_failed" -ne 0 ]; then
   echo "$baseline_failed tests fail on the unchanged design, so no mutant is run"
   exit 1
+fi
+if [ -n "${MUTANT_BASELINE_ONLY:-}" ]; then
+  echo "baseline passed; no mutant run because MUTANT_BASELINE_ONLY is set"
+  exit 0
 fi
 
 results=$(mktemp)
