@@ -122,9 +122,10 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# The old coverage data goes on a line of its own, which make -n only prints
 test-%:
+	@rm -rf $(abspath $(BUILD_DIR))/tests/$*/coverage
 	@dir=$(abspath $(BUILD_DIR))/tests/$*; mkdir -p $$dir; \
-	rm -rf $$dir/coverage; \
 	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build \
 	    > $$dir/build.log 2>&1; then \
 	  { echo "FAIL $* (build, see $$dir/build.log)"; tail -n 20 $$dir/build.log; } > $$dir/result; \
