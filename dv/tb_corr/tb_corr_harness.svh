@@ -248,7 +248,7 @@
   localparam logic [31:0] HalfChip = 32'h8000_0000;
 
   // test list
-  localparam int NumDirected = 24;
+  localparam int NumDirected = 25;
   localparam int RandomTest = 99;
   string test_names[NumDirected] = '{
       "one_channel",
@@ -274,7 +274,8 @@
       "core_reset",
       "restart_command_race",
       "hw_loops",
-      "hw_loops_64"
+      "hw_loops_64",
+      "lfsr_short_reload"
   };
   string only_test = "";
   int unsigned random_seeds = 3;

@@ -253,6 +253,30 @@
       end
     endtask
 
+    // Reload counts of one to eight steps, so a register restarts within the
+    // eight steps of one cycle, once or several times
+    task test_lfsr_short_reload();
+      mgb_signal_t s;
+      model.epoch_schedule(1'b1, 300, 777);
+      for (int e = 0; e < 8; e++) begin
+        s = random_lfsr_signal(rnd_range(3, 32));
+        s.lfsr1_reload = LfsrCountWidth'(e + 1);
+        s.lfsr2_reload = LfsrCountWidth'(8 - e);
+        set_signal(e, s);
+      end
+      for (int batch = 0; batch < 2; batch++) begin
+        for (int k = 0; k < 8; k++) commit(random_commit(batch * 8 + k, next_block + 1, k, 3));
+        run_blocks(2);
+        settle();
+      end
+      run_blocks(8);
+      for (int batch = 0; batch < 2; batch++) begin
+        for (int k = 0; k < 8; k++) commit(stop_commit(batch * 8 + k, next_block + 1));
+        run_blocks(2);
+        settle();
+      end
+    endtask
+
     // memory codes from a loaded code memory, long codes wrapping the memory, a rebased commit
     task test_memory_codes();
       int unsigned lengths[8] = '{64, 1023, 4092, 10230, 65536, 131072, 200000, 777};
@@ -1665,6 +1689,7 @@
         21: test_restart_command_race();
         22: test_hw_loops();
         23: test_hw_loops_64();
+        24: test_lfsr_short_reload();
         default: test_random(seed_value);
       endcase
     endtask
