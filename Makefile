@@ -11,6 +11,11 @@
 # formal  Runs every task of every formal/*.sby.
 # synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
 #         SYN_DIR, then slow-corner timing of the netlist and a summary.
+# pnr     OpenROAD flow layout of each unit in PNR_UNITS on ASAP7, PNR_JOBS
+#         units at a time, each in PNR_DIR/<unit>, then a summary of the
+#         reports. pnr-<unit> lays out one unit. Outside CI.
+# netlist-sim  Icarus simulation of the netlist from make synth, started
+#         from unknown values, through reset. Outside CI.
 # acq-model  NumPy model of the acquisition chain: fixed-point loss against
 #         floating point and the detection rate at 40 dB-Hz over ACQ_TRIALS
 #         seeded trials, requantized by ACQ_SHIFT. It takes a few minutes
@@ -60,7 +65,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter clean
+.PHONY: all lint elab test formal mutants synth pnr netlist-sim acq-model acq-peaks acq jitter clean
 
 all: lint test elab
 
@@ -154,6 +159,47 @@ synth:
 	@mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=synth_timing
+
+# Units go smallest first, so the most results are in when time runs out.
+PNR_UNITS ?= timebase ingest record host codegen loop correlator acq
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
+	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $*: log in $(PNR_DIR)/$*/flow.log"
+	@cd $(PNR_DIR)/$* && { \
+	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	    UNIT=$* NUM_CORES=$(PNR_CORES) && \
+	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	    UNIT=$* NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) \
+	    RUN_LOG_NAME_STEM=pnr_timing; } > flow.log 2>&1
+
+# The netlist is the one make synth wrote. The cells are the platform's
+# RVT simulation models and the RAM macros the port models in dv/netlist.
+IVERILOG ?= iverilog
+VVP ?= vvp
+NETLIST ?= $(SYN_DIR)/results/asap7/mgb_top/base/1_2_yosys.v
+NETLIST_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+netlist-sim:
+	@test -n "$(FLOW_HOME)" || { echo "netlist-sim: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -f $(NETLIST) || { echo "netlist-sim: no netlist at $(NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/netlist
+	$(IVERILOG) -g2012 -o $(BUILD_DIR)/netlist/tb_netlist.vvp -s tb_netlist \
+	  dv/netlist/tb_netlist.sv dv/netlist/fakeram_models.v $(NETLIST_CELLS) $(NETLIST)
+	$(VVP) -n $(BUILD_DIR)/netlist/tb_netlist.vvp > $(BUILD_DIR)/netlist/sim.log 2>&1 || true
+	@cat $(BUILD_DIR)/netlist/sim.log
+	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/sim.log
 
 ACQ_TRIALS ?= 1000
 ACQ_SHIFT ?= 2

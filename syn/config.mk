@@ -1,19 +1,43 @@
-# OpenROAD flow configuration for mgb_top on ASAP7
+# OpenROAD flow configuration for mgb_top and its units on ASAP7
+#
+# UNIT selects the block: top (the default, the full design) or one of the
+# units below, which make pnr lays out one by one.
 
 MGB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+UNIT ?= top
+
+# Units
+# Each unit is its own RTL module at the default configuration, except the
+# large ones, which get a wrapper in syn/units with a reduced mgb_cfg_t.
+MGB_UNITS = timebase ingest record host codegen loop correlator acq
+MGB_REDUCED_UNITS =
+
+ifeq ($(UNIT),top)
+  MGB_DESIGN = mgb_top
+else ifneq ($(filter $(UNIT),$(MGB_REDUCED_UNITS)),)
+  MGB_DESIGN = mgb_$(UNIT)_reduced
+else ifneq ($(filter $(UNIT),$(MGB_UNITS)),)
+  MGB_DESIGN = mgb_$(UNIT)
+else
+  $(error syn/config.mk: unknown UNIT $(UNIT), expected top or one of $(MGB_UNITS))
+endif
+
 export PLATFORM = asap7
-export DESIGN_NAME = mgb_top
-export DESIGN_NICKNAME = mgb_top
+export DESIGN_NAME = $(MGB_DESIGN)
+export DESIGN_NICKNAME = $(MGB_DESIGN)
 
 # Sources
 # The file list is read from rtl/mgb.f, following its -f lines, so the
 # flow always synthesizes what lint and elaboration check.
-mgb_file_list = $(foreach entry,$(shell sed -e 's#//.*##' $(MGB_ROOT)/$(1)), \
+# The flow exports every variable, which expands this one with no argument,
+# so an empty argument gives an empty list.
+mgb_file_list = $(if $(1),$(foreach entry,$(shell sed -e 's#//.*##' $(MGB_ROOT)/$(1)), \
   $(if $(filter -f,$(entry)),, \
-    $(if $(filter %.f,$(entry)),$(call mgb_file_list,$(entry)),$(MGB_ROOT)/$(entry))))
+    $(if $(filter %.f,$(entry)),$(call mgb_file_list,$(entry)),$(MGB_ROOT)/$(entry)))))
 
-export VERILOG_FILES = $(strip $(call mgb_file_list,rtl/mgb.f))
+export VERILOG_FILES = $(strip $(call mgb_file_list,rtl/mgb.f) \
+  $(if $(filter $(UNIT),$(MGB_REDUCED_UNITS)),$(MGB_ROOT)/syn/units/$(MGB_DESIGN).sv))
 ifeq ($(VERILOG_FILES),)
   $(error syn/config.mk: no sources found in $(MGB_ROOT)/rtl/mgb.f)
 endif
@@ -35,6 +59,7 @@ export CORNERS = WC BC
 # configuration: sample ring, channel context, record queue and code memory,
 # channel configuration and acquisition results, NCO commands, and the
 # acquisition engine's snapshot, code spectrum, sums and FFT delay lines.
+# Every unit reads them all and places the ones it instantiates.
 MGB_MACROS = fakeram_256x64 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 \
   fakeram7_2048x39 fakeram_256x128 fakeram7_128x64
 
