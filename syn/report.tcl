@@ -8,6 +8,10 @@ load_design 1_synth.odb 1_synth.sdc
 
 set corner WC
 set paths_per_unit 3
+set top_paths 10
+# Endpoints under this slack are listed as tight. We keep it before
+# placement for the wire delay and clock skew that layout adds.
+set margin 300e-12
 set report_file $::env(REPORTS_DIR)/synth_timing.rpt
 set stat_file $::env(REPORTS_DIR)/synth_stat.txt
 
@@ -89,6 +93,9 @@ array set group_failing {}
 array set unit_slack {}
 array set unit_failing {}
 array set unit_paths {}
+array set unit_tight {}
+set tight_lines {}
+set top_lines {}
 foreach end $ends {
   set path [$end path]
   set slack [$end slack]
@@ -118,6 +125,15 @@ foreach end $ends {
   }
   if {$slack < 0} {
     incr unit_failing($unit)
+  }
+  set line [format "    %8s  %-14s %s -> %s" [ps $slack] $unit [get_full_name $start_pin] \
+      [get_full_name $end_pin]]
+  if {$slack < $margin} {
+    incr unit_tight($unit)
+    lappend tight_lines $line
+  }
+  if {[llength $top_lines] < $top_paths} {
+    lappend top_lines $line
   }
   if {![info exists unit_paths($unit)] || [llength $unit_paths($unit)] < $paths_per_unit} {
     lappend unit_paths($unit) [list $slack [get_full_name $start_pin] [get_full_name $end_pin]]
@@ -223,7 +239,7 @@ foreach group [lsort [array names group_slack]] {
   puts [format "%-16s %10s %8d" $group [ps $group_slack($group)] $failing]
 }
 puts ""
-puts [format "%-20s %10s %8s" "Unit" "Worst" "Failing"]
+puts [format "%-20s %10s %8s %8s" "Unit" "Worst" "Failing" "Tight"]
 set units {}
 foreach unit [array names unit_slack] {
   lappend units [list $unit $unit_slack($unit)]
@@ -231,10 +247,21 @@ foreach unit [array names unit_slack] {
 foreach entry [lsort -real -index 1 $units] {
   set unit [lindex $entry 0]
   set failing [expr {[info exists unit_failing($unit)] ? $unit_failing($unit) : 0}]
-  puts [format "%-20s %10s %8d" $unit [ps $unit_slack($unit)] $failing]
+  set tight [expr {[info exists unit_tight($unit)] ? $unit_tight($unit) : 0}]
+  puts [format "%-20s %10s %8d %8d" $unit [ps $unit_slack($unit)] $failing $tight]
   foreach path $unit_paths($unit) {
     puts [format "    %8s  %s -> %s" [ps [lindex $path 0]] [lindex $path 1] [lindex $path 2]]
   }
+}
+puts ""
+puts "Worst $top_paths endpoints"
+foreach line $top_lines {
+  puts $line
+}
+puts ""
+puts "Endpoints under [ps $margin] ps: [llength $tight_lines]"
+foreach line $tight_lines {
+  puts $line
 }
 puts ""
 puts [format "%-20s %10s %8s" "Check" "Worst" "Pins"]
