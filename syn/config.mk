@@ -10,17 +10,21 @@ UNIT ?= top
 # Units
 # Each unit is its own RTL module at the default configuration, except the
 # large ones, which get a wrapper in syn/units with a reduced mgb_cfg_t.
+# Blocks are modules inside a large unit whose size mgb_cfg_t does not set
+# (the correlator datapath, the acquisition product and FFT), laid out on
+# their own.
 MGB_UNITS = timebase ingest record host codegen loop correlator acq
 MGB_REDUCED_UNITS =
+MGB_BLOCKS = corr_datapath acq_product acq_fft
 
 ifeq ($(UNIT),top)
   MGB_DESIGN = mgb_top
 else ifneq ($(filter $(UNIT),$(MGB_REDUCED_UNITS)),)
   MGB_DESIGN = mgb_$(UNIT)_reduced
-else ifneq ($(filter $(UNIT),$(MGB_UNITS)),)
+else ifneq ($(filter $(UNIT),$(MGB_UNITS) $(MGB_BLOCKS)),)
   MGB_DESIGN = mgb_$(UNIT)
 else
-  $(error syn/config.mk: unknown UNIT $(UNIT), expected top or one of $(MGB_UNITS))
+  $(error syn/config.mk: unknown UNIT $(UNIT), expected top or one of $(MGB_UNITS) $(MGB_BLOCKS))
 endif
 
 export PLATFORM = asap7

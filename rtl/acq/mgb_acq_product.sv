@@ -109,15 +109,15 @@ module mgb_acq_product
     end
   end
 
-  // Stage 2: four products
+  // Stage 2: code point registered
+  // The RAM output is registered before the multiply because its clock to
+  // output delay and a 16 x 16 multiply do not fit one core period together.
   logic s2_valid_q;
   logic s2_first_q;
   logic s2_last_q;
   tag_t s2_tag_q;
-  product_t s2_ii_q;
-  product_t s2_qq_q;
-  product_t s2_qi_q;
-  product_t s2_iq_q;
+  mgb_fft_point_t s2_point_q;
+  mgb_fft_point_t s2_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,29 +125,27 @@ module mgb_acq_product
       s2_first_q <= 1'b0;
       s2_last_q  <= 1'b0;
       s2_tag_q   <= '0;
-      s2_ii_q    <= '0;
-      s2_qq_q    <= '0;
-      s2_qi_q    <= '0;
-      s2_iq_q    <= '0;
+      s2_point_q <= '0;
+      s2_code_q  <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       s2_first_q <= s1_first_q;
       s2_last_q  <= s1_last_q;
       s2_tag_q   <= s1_tag_q;
-      s2_ii_q    <= s1_point_q.i * ram_rdata.i;
-      s2_qq_q    <= s1_point_q.q * ram_rdata.q;
-      s2_qi_q    <= s1_point_q.q * ram_rdata.i;
-      s2_iq_q    <= s1_point_q.i * ram_rdata.q;
+      s2_point_q <= s1_point_q;
+      s2_code_q  <= ram_rdata;
     end
   end
 
-  // Stage 3: product with the conjugate
+  // Stage 3: four products
   logic s3_valid_q;
   logic s3_first_q;
   logic s3_last_q;
   tag_t s3_tag_q;
-  sum_t s3_i_q;
-  sum_t s3_q_q;
+  product_t s3_ii_q;
+  product_t s3_qq_q;
+  product_t s3_qi_q;
+  product_t s3_iq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,19 +153,49 @@ module mgb_acq_product
       s3_first_q <= 1'b0;
       s3_last_q  <= 1'b0;
       s3_tag_q   <= '0;
-      s3_i_q     <= '0;
-      s3_q_q     <= '0;
+      s3_ii_q    <= '0;
+      s3_qq_q    <= '0;
+      s3_qi_q    <= '0;
+      s3_iq_q    <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
       s3_first_q <= s2_first_q;
       s3_last_q  <= s2_last_q;
       s3_tag_q   <= s2_tag_q;
-      s3_i_q     <= sum_t'(s2_ii_q) + sum_t'(s2_qq_q);
-      s3_q_q     <= sum_t'(s2_qi_q) - sum_t'(s2_iq_q);
+      s3_ii_q    <= s2_point_q.i * s2_code_q.i;
+      s3_qq_q    <= s2_point_q.q * s2_code_q.q;
+      s3_qi_q    <= s2_point_q.q * s2_code_q.i;
+      s3_iq_q    <= s2_point_q.i * s2_code_q.q;
     end
   end
 
-  // Stage 4: rounding into the inverse FFT
+  // Stage 4: product with the conjugate
+  logic s4_valid_q;
+  logic s4_first_q;
+  logic s4_last_q;
+  tag_t s4_tag_q;
+  sum_t s4_i_q;
+  sum_t s4_q_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_first_q <= 1'b0;
+      s4_last_q  <= 1'b0;
+      s4_tag_q   <= '0;
+      s4_i_q     <= '0;
+      s4_q_q     <= '0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s4_first_q <= s3_first_q;
+      s4_last_q  <= s3_last_q;
+      s4_tag_q   <= s3_tag_q;
+      s4_i_q     <= sum_t'(s3_ii_q) + sum_t'(s3_qq_q);
+      s4_q_q     <= sum_t'(s3_qi_q) - sum_t'(s3_iq_q);
+    end
+  end
+
+  // Stage 5: rounding into the inverse FFT
   function automatic fft_data_t round_product(input sum_t value, output logic clipped);
     rounded_t scaled;
     sum_t biased;
@@ -188,8 +216,8 @@ module mgb_acq_product
   logic clipped_q;
 
   always_comb begin
-    rounded_i = round_product(s3_i_q, clipped_i);
-    rounded_q = round_product(s3_q_q, clipped_q);
+    rounded_i = round_product(s4_i_q, clipped_i);
+    rounded_q = round_product(s4_q_q, clipped_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,12 +226,12 @@ module mgb_acq_product
       out_o       <= '0;
       tag_o       <= '0;
     end else begin
-      out_valid_o   <= s3_valid_q;
-      out_o.first   <= s3_first_q;
+      out_valid_o   <= s4_valid_q;
+      out_o.first   <= s4_first_q;
       out_o.shift   <= InverseMask;
       out_o.point.i <= rounded_i;
       out_o.point.q <= rounded_q;
-      tag_o         <= s3_tag_q;
+      tag_o         <= s4_tag_q;
     end
   end
 
@@ -220,8 +248,8 @@ module mgb_acq_product
   logic product_clipped;
   logic handoff;
 
-  assign product_clipped = s3_valid_q && (clipped_i || clipped_q);
-  assign handoff = s3_valid_q && s3_last_q && s3_tag_q.code_last && (s3_tag_q.block == '1);
+  assign product_clipped = s4_valid_q && (clipped_i || clipped_q);
+  assign handoff = s4_valid_q && s4_last_q && s4_tag_q.code_last && (s4_tag_q.block == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,7 +275,7 @@ module mgb_acq_product
 
   assign code_overflow_valid_o = handoff_valid_q;
   assign code_overflow_o = handoff_q;
-  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !out_valid_o;
+  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !out_valid_o;
 
 `ifndef SYNTHESIS
   // Assertions
