@@ -161,7 +161,9 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=synth_timing
 
 # Units go smallest first, so the most results are in when time runs out.
-PNR_UNITS ?= timebase ingest record host codegen loop correlator acq
+# The correlator and the acquisition engine are represented by the blocks
+# that hold their critical paths (doc/layout.rst).
+PNR_UNITS ?= timebase ingest acq_product record codegen host corr_datapath loop acq_fft
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 2

@@ -14,7 +14,7 @@ UNIT ?= top
 # (the correlator datapath, the acquisition product and FFT), laid out on
 # their own.
 MGB_UNITS = timebase ingest record host codegen loop correlator acq
-MGB_REDUCED_UNITS =
+MGB_REDUCED_UNITS = correlator
 MGB_BLOCKS = corr_datapath acq_product acq_fft
 
 ifeq ($(UNIT),top)
