@@ -10,6 +10,7 @@ PLATFORM = "asap7"
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 SLACK = re.compile(r"^slack (WC|BC) (setup|hold) (-?\d+(?:\.\d+)?)$")
 COUNT = re.compile(r"^(nets|unrouted) (\d+)$")
+CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 LOGS = ("1_1_yosys_canonicalize", "1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts",
         "5_2_route", "6_report")
 
@@ -55,6 +56,16 @@ def run_time(log_dir):
     return seconds
 
 
+def synth_cells(path):
+    if not path.is_file():
+        raise Missing(f"missing {path}")
+    counts = [CELLS.match(line) for line in path.read_text().splitlines()]
+    counts = [int(match[1]) for match in counts if match]
+    if len(counts) != 1:
+        raise Missing(f"expected one cell count in {path}, found {len(counts)}")
+    return counts[0]
+
+
 def timing(path):
     if not path.is_file():
         raise Missing(f"missing {path}")
@@ -92,7 +103,7 @@ def unit_row(build, unit):
     row = {
         "unit": unit,
         "design": design,
-        "cells": metric(synth, "floorplan__design__instance__count__stdcell", synth_path),
+        "cells": synth_cells(report_dir / "synth_stat.txt"),
         "macros": metric(synth, "floorplan__design__instance__count__macros", synth_path),
         "area": metric(final, "finish__design__instance__area", final_path),
         "util": 100 * metric(final, "finish__design__instance__utilization", final_path),

@@ -1,0 +1,118 @@
+Synthesis and layout
+====================
+
+The engine is taken through the stock OpenROAD flow on ASAP7 from one flow
+configuration (``syn/config.mk``) and one constraint file
+(``syn/constraints.sdc``). ``make synth`` synthesizes and times the full
+design before placement. ``make pnr`` lays out the units one by one, because
+the full design is about ten times larger than a block that the flow routes
+in an hour. ``make netlist-sim`` simulates the netlist from ``make synth``
+through reset.
+
+Flow settings
+-------------
+
+The configuration takes the block name in ``UNIT``. With ``UNIT=top`` (the
+default) it builds ``mgb_top``, and with a unit name it builds that unit's
+module at the default configuration. Every unit reads the same file list
+(``rtl/mgb.f``) and the LEF and Liberty views of every fakeram macro that
+the RAM wrappers can build, and places the macros it instantiates.
+
+================================  ===========================================
+Setting                           Value
+================================  ===========================================
+``SYNTH_HDL_FRONTEND``            ``slang``
+``SYNTH_ARGS``                    ``-noabc``
+``ADDER_MAP_FILE``                empty
+``CORNERS``                       ``WC BC`` (setup at WC, hold at BC)
+``CORE_UTILIZATION``              40 %
+``MACRO_PLACE_HALO``              2 um by 2 um
+``GDS_ALLOW_EMPTY``               ``fake.*``
+================================  ===========================================
+
+Each flow runs in its own build folder (``build/pnr/<unit>``) with
+``NUM_CORES`` set by ``PNR_CORES``. ``PNR_JOBS`` flows run at a time, and
+``PNR_UNITS`` sets which units run and in what order.
+
+Constraints
+-----------
+
+The SDC applies to the top and to every unit. It finds the ports of the
+block it is read for, so a unit without ``fe_clk_i`` gets no front-end clock
+and no crossing constraints.
+
+==============  ==========  ======================================================
+Clock           Period      Ports
+==============  ==========  ======================================================
+``clk_i``       2.083 ns    every port not listed below
+``fe_clk_i``    24.414 ns   ``fe_rst_ni``, ``fe_valid_i``, ``fe_i_i``, ``fe_q_i``,
+                            ``fe_accept_i``/``_o``, ``fe_index_i``/``_o``,
+                            ``time_mark_i``, ``pulse_o``
+==============  ==========  ======================================================
+
+Every input and output has a maximum delay of 30 % and a minimum delay of
+5 % of its clock period, so setup is checked against the logic outside the
+block and hold is checked at the ports. The exceptions and their reasons are
+written next to each one in the SDC. In short, the two clocks are
+asynchronous with a one-core-period bound on the crossing paths, hold is cut
+between the clocks, ``time_mark_i`` is a false path into its synchronizer,
+and the falling (asserting) edges of both resets are cut, while their
+releases are timed.
+
+Synthesis timing
+----------------
+
+``make synth`` times every register data pin, macro input and output at the
+slow corner before placement (resets are unbuffered there, so recovery is
+left to the layout). Its summary gives the worst slack per path group and
+per unit, the worst ten endpoints and every endpoint under 300 ps. We keep
+300 ps before placement for the wire delay and clock skew that the layout
+adds.
+
+The code-spectrum read of the acquisition product (``mgb_acq_product``)
+used to feed the 16 x 16 multiply straight from the RAM output. The RAM
+output is now registered first, which adds one cycle to the product
+pipeline and leaves its results unchanged.
+
+Unit layout
+-----------
+
+Units are laid out smallest first, so that the most results are in if a
+run is cut short. The correlator (about 115,000 cells) and the acquisition
+engine are too large for a layout run at their full size. Their size is
+set mostly by logic that ``mgb_cfg_t`` does not scale (the eight lanes and
+five taps of the correlator, the 2,048-point FFTs of the acquisition
+engine), so a smaller configuration would not bring them under the limit.
+Instead we lay out the blocks that hold their critical paths at full size:
+
+================  =====================  ==================================================
+Block             Module                 Critical paths it keeps
+================  =====================  ==================================================
+corr_datapath     ``mgb_corr_datapath``  carrier NCO, tap accumulators, lane wipe-off
+acq_product       ``mgb_acq_product``    code-spectrum RAM, product multiply and rounding
+acq_fft           ``mgb_acq_fft``        butterflies, twiddle multiplies, delay-line RAMs
+================  =====================  ==================================================
+
+A block is laid out with the same SDC, so its ports get the same budgets
+as a unit's.
+
+A unit passes when every net is routed, the detailed router reports no DRC
+violation, the worst setup slack at WC and the worst hold slack at BC are
+zero or more. After the flow, ``syn/pnr_timing.tcl`` reloads the routed
+design with its extracted parasitics and writes the worst setup and hold
+slack at each corner and the number of unrouted nets. ``syn/pnr_summary.py``
+then prints one line per unit, and a missing report or an unparsed line
+fails the unit.
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` runs ``dv/netlist/tb_netlist.sv`` in Icarus Verilog on
+the netlist from ``make synth``, with the platform's RVT cell models and
+``empty.v``, and with the port models of the fakeram macros in
+``dv/netlist/fakeram_models.v``. Every flop and RAM word starts unknown. The
+testbench holds both resets for 20 core cycles, releases them, and requires
+every control output (AXI valids and readies, response codes, interrupts
+and ``pulse_o``) to be known on each of the next 200 core clock edges. It
+then reads ``ID`` and writes and reads back ``IRQ_ENABLE`` through the
+AXI4-Lite port.
