@@ -74,5 +74,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
+# The acquisition product holds a 2048 x 39 RAM that is 167 um tall, so its
+# core is sized for the macro, not for its cells.
+ifeq ($(UNIT),acq_product)
+  export CORE_UTILIZATION ?= 12
+endif
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
