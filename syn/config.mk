@@ -11,11 +11,11 @@ UNIT ?= top
 # Each unit is its own RTL module at the default configuration, except the
 # large ones, which get a wrapper in syn/units with a reduced mgb_cfg_t.
 # Blocks are modules inside a large unit whose size mgb_cfg_t does not set
-# (the correlator datapath, the acquisition product and FFT), laid out on
-# their own.
+# (the correlator datapath, the code NCO, the acquisition product and FFT),
+# laid out on their own.
 MGB_UNITS = timebase ingest record host codegen loop correlator acq
 MGB_REDUCED_UNITS = correlator
-MGB_BLOCKS = corr_datapath acq_product acq_fft
+MGB_BLOCKS = corr_datapath codegen_phase acq_product acq_fft
 
 ifeq ($(UNIT),top)
   MGB_DESIGN = mgb_top

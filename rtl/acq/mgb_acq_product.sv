@@ -30,16 +30,23 @@ module mgb_acq_product
     output logic idle_o
 );
 
-  localparam int unsigned ProductWidth = 2 * FftDataWidth;
-  localparam int unsigned SumWidth = ProductWidth + 1;
+  localparam int unsigned SumWidth = 2 * FftDataWidth + 1;
   localparam int unsigned RoundedWidth = SumWidth - ProductShift;
   localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (ProductShift - 1);
   localparam logic signed [RoundedWidth-1:0] Largest = RoundedWidth'(32767);
   localparam logic signed [RoundedWidth-1:0] Smallest = -RoundedWidth'(32768);
 
-  typedef logic signed [ProductWidth-1:0] product_t;
+  localparam int unsigned LowWidth = 8;
+  localparam int unsigned HighWidth = FftDataWidth - LowWidth;
+
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [RoundedWidth-1:0] rounded_t;
+
+  // A product split at the low byte of the code value
+  typedef struct packed {
+    logic signed [FftDataWidth+HighWidth-1:0] high;
+    logic signed [FftDataWidth+LowWidth:0]    low;
+  } split_product_t;
 
   // Frame tag and position
   tag_t frame_tag_q;
@@ -137,15 +144,30 @@ module mgb_acq_product
     end
   end
 
-  // Stage 3: four products
+  // Stage 3: partial products
+  // Each 16 x 16 product is made of two 16 x 8 products, one with the signed
+  // high byte of the code value and one with its unsigned low byte, which
+  // are added in the next stage. A whole multiply in one cycle kept less
+  // than 300 ps of slack before placement.
+  function automatic split_product_t multiply(input fft_data_t point, input fft_data_t code);
+    split_product_t product;
+    product.high = point * $signed(code[FftDataWidth-1:LowWidth]);
+    product.low  = point * $signed({1'b0, code[LowWidth-1:0]});
+    return product;
+  endfunction
+
+  function automatic sum_t join_product(input split_product_t product);
+    return (sum_t'(product.high) <<< LowWidth) + sum_t'(product.low);
+  endfunction
+
   logic s3_valid_q;
   logic s3_first_q;
   logic s3_last_q;
   tag_t s3_tag_q;
-  product_t s3_ii_q;
-  product_t s3_qq_q;
-  product_t s3_qi_q;
-  product_t s3_iq_q;
+  split_product_t s3_ii_q;
+  split_product_t s3_qq_q;
+  split_product_t s3_qi_q;
+  split_product_t s3_iq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,10 +184,10 @@ module mgb_acq_product
       s3_first_q <= s2_first_q;
       s3_last_q  <= s2_last_q;
       s3_tag_q   <= s2_tag_q;
-      s3_ii_q    <= s2_point_q.i * s2_code_q.i;
-      s3_qq_q    <= s2_point_q.q * s2_code_q.q;
-      s3_qi_q    <= s2_point_q.q * s2_code_q.i;
-      s3_iq_q    <= s2_point_q.i * s2_code_q.q;
+      s3_ii_q    <= multiply(s2_point_q.i, s2_code_q.i);
+      s3_qq_q    <= multiply(s2_point_q.q, s2_code_q.q);
+      s3_qi_q    <= multiply(s2_point_q.q, s2_code_q.i);
+      s3_iq_q    <= multiply(s2_point_q.i, s2_code_q.q);
     end
   end
 
@@ -190,8 +212,8 @@ module mgb_acq_product
       s4_first_q <= s3_first_q;
       s4_last_q  <= s3_last_q;
       s4_tag_q   <= s3_tag_q;
-      s4_i_q     <= sum_t'(s3_ii_q) + sum_t'(s3_qq_q);
-      s4_q_q     <= sum_t'(s3_qi_q) - sum_t'(s3_iq_q);
+      s4_i_q     <= join_product(s3_ii_q) + join_product(s3_qq_q);
+      s4_q_q     <= join_product(s3_qi_q) - join_product(s3_iq_q);
     end
   end
 
