@@ -69,36 +69,60 @@ per unit, the worst ten endpoints and every endpoint under 300 ps. We keep
 300 ps before placement for the wire delay and clock skew that the layout
 adds.
 
-The code-spectrum read of the acquisition product (``mgb_acq_product``)
-used to feed the 16 x 16 multiply straight from the RAM output. The RAM
-output is now registered first, which adds one cycle to the product
-pipeline and leaves its results unchanged.
+The acquisition product (``mgb_acq_product``) used to feed its 16 x 16
+multiplies straight from the code-spectrum RAM output. The RAM output is
+now registered first, and each multiply is made of two 16 x 8 partial
+products (the code value's signed high byte and unsigned low byte) that
+the next stage adds together with the conjugate sum. The pipeline is one
+cycle longer and its results are unchanged.
 
 Unit layout
 -----------
 
 Units are laid out smallest first, so that the most results are in if a
-run is cut short. The correlator (about 115,000 cells) and the acquisition
-engine are too large for a layout run at their full size. Their size is
-set mostly by logic that ``mgb_cfg_t`` does not scale (the eight lanes and
-five taps of the correlator, the 2,048-point FFTs of the acquisition
-engine), so a smaller configuration would not bring them under the limit.
-Instead we lay out the blocks that hold their critical paths at full size:
+run is cut short. The table gives each unit's size after synthesis in the
+flow (``make pnr-<unit>``, or the flow's ``synth`` step for the same
+configuration).
 
-================  =====================  ==================================================
-Block             Module                 Critical paths it keeps
-================  =====================  ==================================================
-corr_datapath     ``mgb_corr_datapath``  carrier NCO, tap accumulators, lane wipe-off
-acq_product       ``mgb_acq_product``    code-spectrum RAM, product multiply and rounding
-acq_fft           ``mgb_acq_fft``        butterflies, twiddle multiplies, delay-line RAMs
-================  =====================  ==================================================
+===============  =========================  ========  ===============================
+Unit             Module                     Cells     Laid out as
+===============  =========================  ========  ===============================
+timebase         ``mgb_timebase``            7,279    whole
+ingest           ``mgb_ingest``             16,555    whole, with its crossing
+record           ``mgb_record``             27,215    whole
+host             ``mgb_host``               33,701    whole
+loop             ``mgb_loop``               47,217    whole
+code generator   ``mgb_codegen``            69,606    block ``codegen_phase``
+correlator       ``mgb_correlator``        115,295    block ``corr_datapath``
+acquisition      ``mgb_acq``               190,331    blocks ``acq_product``, ``acq_fft``
+===============  =========================  ========  ===============================
+
+The code generator, the correlator and the acquisition engine are above
+the 60,000 cells that a layout run can take. Their size is set mostly by
+logic that ``mgb_cfg_t`` does not scale: the eight-step LFSRs and chip
+windows of the code generator, the eight lanes and five taps of the
+correlator, and the two 2,048-point FFTs of the acquisition engine. For
+example, the correlator at 16 channels and two commit slots
+(``syn/units/mgb_correlator_reduced.sv``, ``UNIT=correlator``) still has
+79,351 cells. So we lay out, at full size, the blocks that hold the paths
+that set their timing in ``make synth``:
+
+==================  =========================  ========  ==================================================
+Block               Module                     Cells     Paths it keeps
+==================  =========================  ========  ==================================================
+``corr_datapath``   ``mgb_corr_datapath``      29,918    carrier NCO, tap accumulators, measurement latch
+``codegen_phase``   ``mgb_codegen_phase``                code NCO and its latch
+``acq_product``     ``mgb_acq_product``         8,287    code-spectrum RAM, product multiply and rounding
+``acq_fft``         ``mgb_acq_fft``                      butterflies, twiddle multiplies, delay-line RAMs
+==================  =========================  ========  ==================================================
 
 A block is laid out with the same SDC, so its ports get the same budgets
-as a unit's.
+as a unit's. The acquisition product holds the 2,048 x 39 RAM, which is
+167 um tall, so its core utilization is set to 12 % to make room for it.
 
 A unit passes when every net is routed, the detailed router reports no DRC
-violation, the worst setup slack at WC and the worst hold slack at BC are
-zero or more. After the flow, ``syn/pnr_timing.tcl`` reloads the routed
+violation, and the worst setup slack at WC and the worst hold slack at BC
+are zero or more. After the flow, ``syn/pnr_timing.tcl`` reloads the routed
 design with its extracted parasitics and writes the worst setup and hold
 slack at each corner and the number of unrouted nets. ``syn/pnr_summary.py``
 then prints one line per unit, and a missing report or an unparsed line
