@@ -30,16 +30,23 @@ module mgb_acq_product
     output logic idle_o
 );
 
-  localparam int unsigned ProductWidth = 2 * FftDataWidth;
-  localparam int unsigned SumWidth = ProductWidth + 1;
+  localparam int unsigned SumWidth = 2 * FftDataWidth + 1;
   localparam int unsigned RoundedWidth = SumWidth - ProductShift;
   localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (ProductShift - 1);
   localparam logic signed [RoundedWidth-1:0] Largest = RoundedWidth'(32767);
   localparam logic signed [RoundedWidth-1:0] Smallest = -RoundedWidth'(32768);
 
-  typedef logic signed [ProductWidth-1:0] product_t;
+  localparam int unsigned LowWidth = 8;
+  localparam int unsigned HighWidth = FftDataWidth - LowWidth;
+
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [RoundedWidth-1:0] rounded_t;
+
+  // A product split at the low byte of the code value
+  typedef struct packed {
+    logic signed [FftDataWidth+HighWidth-1:0] high;
+    logic signed [FftDataWidth+LowWidth:0]    low;
+  } split_product_t;
 
   // Frame tag and position
   tag_t frame_tag_q;
@@ -109,15 +116,15 @@ module mgb_acq_product
     end
   end
 
-  // Stage 2: four products
+  // Stage 2: code point registered
+  // The RAM output is registered before the multiply because its clock to
+  // output delay and a 16 x 16 multiply do not fit one core period together.
   logic s2_valid_q;
   logic s2_first_q;
   logic s2_last_q;
   tag_t s2_tag_q;
-  product_t s2_ii_q;
-  product_t s2_qq_q;
-  product_t s2_qi_q;
-  product_t s2_iq_q;
+  mgb_fft_point_t s2_point_q;
+  mgb_fft_point_t s2_code_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,29 +132,42 @@ module mgb_acq_product
       s2_first_q <= 1'b0;
       s2_last_q  <= 1'b0;
       s2_tag_q   <= '0;
-      s2_ii_q    <= '0;
-      s2_qq_q    <= '0;
-      s2_qi_q    <= '0;
-      s2_iq_q    <= '0;
+      s2_point_q <= '0;
+      s2_code_q  <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       s2_first_q <= s1_first_q;
       s2_last_q  <= s1_last_q;
       s2_tag_q   <= s1_tag_q;
-      s2_ii_q    <= s1_point_q.i * ram_rdata.i;
-      s2_qq_q    <= s1_point_q.q * ram_rdata.q;
-      s2_qi_q    <= s1_point_q.q * ram_rdata.i;
-      s2_iq_q    <= s1_point_q.i * ram_rdata.q;
+      s2_point_q <= s1_point_q;
+      s2_code_q  <= ram_rdata;
     end
   end
 
-  // Stage 3: product with the conjugate
+  // Stage 3: partial products
+  // Each 16 x 16 product is made of two 16 x 8 products, one with the signed
+  // high byte of the code value and one with its unsigned low byte, which
+  // are added in the next stage. A whole multiply in one cycle kept less
+  // than 300 ps of slack before placement.
+  function automatic split_product_t multiply(input fft_data_t point, input fft_data_t code);
+    split_product_t product;
+    product.high = point * $signed(code[FftDataWidth-1:LowWidth]);
+    product.low  = point * $signed({1'b0, code[LowWidth-1:0]});
+    return product;
+  endfunction
+
+  function automatic sum_t join_product(input split_product_t product);
+    return (sum_t'(product.high) <<< LowWidth) + sum_t'(product.low);
+  endfunction
+
   logic s3_valid_q;
   logic s3_first_q;
   logic s3_last_q;
   tag_t s3_tag_q;
-  sum_t s3_i_q;
-  sum_t s3_q_q;
+  split_product_t s3_ii_q;
+  split_product_t s3_qq_q;
+  split_product_t s3_qi_q;
+  split_product_t s3_iq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,19 +175,49 @@ module mgb_acq_product
       s3_first_q <= 1'b0;
       s3_last_q  <= 1'b0;
       s3_tag_q   <= '0;
-      s3_i_q     <= '0;
-      s3_q_q     <= '0;
+      s3_ii_q    <= '0;
+      s3_qq_q    <= '0;
+      s3_qi_q    <= '0;
+      s3_iq_q    <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
       s3_first_q <= s2_first_q;
       s3_last_q  <= s2_last_q;
       s3_tag_q   <= s2_tag_q;
-      s3_i_q     <= sum_t'(s2_ii_q) + sum_t'(s2_qq_q);
-      s3_q_q     <= sum_t'(s2_qi_q) - sum_t'(s2_iq_q);
+      s3_ii_q    <= multiply(s2_point_q.i, s2_code_q.i);
+      s3_qq_q    <= multiply(s2_point_q.q, s2_code_q.q);
+      s3_qi_q    <= multiply(s2_point_q.q, s2_code_q.i);
+      s3_iq_q    <= multiply(s2_point_q.i, s2_code_q.q);
     end
   end
 
-  // Stage 4: rounding into the inverse FFT
+  // Stage 4: product with the conjugate
+  logic s4_valid_q;
+  logic s4_first_q;
+  logic s4_last_q;
+  tag_t s4_tag_q;
+  sum_t s4_i_q;
+  sum_t s4_q_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_first_q <= 1'b0;
+      s4_last_q  <= 1'b0;
+      s4_tag_q   <= '0;
+      s4_i_q     <= '0;
+      s4_q_q     <= '0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s4_first_q <= s3_first_q;
+      s4_last_q  <= s3_last_q;
+      s4_tag_q   <= s3_tag_q;
+      s4_i_q     <= join_product(s3_ii_q) + join_product(s3_qq_q);
+      s4_q_q     <= join_product(s3_qi_q) - join_product(s3_iq_q);
+    end
+  end
+
+  // Stage 5: rounding into the inverse FFT
   function automatic fft_data_t round_product(input sum_t value, output logic clipped);
     rounded_t scaled;
     sum_t biased;
@@ -188,8 +238,8 @@ module mgb_acq_product
   logic clipped_q;
 
   always_comb begin
-    rounded_i = round_product(s3_i_q, clipped_i);
-    rounded_q = round_product(s3_q_q, clipped_q);
+    rounded_i = round_product(s4_i_q, clipped_i);
+    rounded_q = round_product(s4_q_q, clipped_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,12 +248,12 @@ module mgb_acq_product
       out_o       <= '0;
       tag_o       <= '0;
     end else begin
-      out_valid_o   <= s3_valid_q;
-      out_o.first   <= s3_first_q;
+      out_valid_o   <= s4_valid_q;
+      out_o.first   <= s4_first_q;
       out_o.shift   <= InverseMask;
       out_o.point.i <= rounded_i;
       out_o.point.q <= rounded_q;
-      tag_o         <= s3_tag_q;
+      tag_o         <= s4_tag_q;
     end
   end
 
@@ -220,8 +270,8 @@ module mgb_acq_product
   logic product_clipped;
   logic handoff;
 
-  assign product_clipped = s3_valid_q && (clipped_i || clipped_q);
-  assign handoff = s3_valid_q && s3_last_q && s3_tag_q.code_last && (s3_tag_q.block == '1);
+  assign product_clipped = s4_valid_q && (clipped_i || clipped_q);
+  assign handoff = s4_valid_q && s4_last_q && s4_tag_q.code_last && (s4_tag_q.block == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,7 +297,7 @@ module mgb_acq_product
 
   assign code_overflow_valid_o = handoff_valid_q;
   assign code_overflow_o = handoff_q;
-  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !out_valid_o;
+  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !out_valid_o;
 
 `ifndef SYNTHESIS
   // Assertions
