@@ -27,6 +27,19 @@ uint32_t mantissa_of(uint64_t d, int position) {
 
 // ---------------------------------------------------------------- arithmetic units
 
+double digamma(double x) {
+  // recurrence up to 10, then the asymptotic series
+  double result = 0.0;
+  while (x < 10.0) {
+    result -= 1.0 / x;
+    x += 1.0;
+  }
+  const double inv = 1.0 / x;
+  const double inv2 = inv * inv;
+  return result + std::log(x) - 0.5 * inv -
+         inv2 * (1.0 / 12.0 - inv2 * (1.0 / 120.0 - inv2 * (1.0 / 252.0 - inv2 / 240.0)));
+}
+
 int cordic_constant(int i) {
   return int(std::lround(65536.0 * std::atan(std::ldexp(1.0, -i)) / (2.0 * M_PI)));
 }
@@ -97,6 +110,13 @@ RecipResult recip_seed(uint64_t d) {
 int64_t recip_newton(uint32_t mantissa, uint32_t seed) {
   const int64_t e = mac(int64_t(mantissa), -int64_t(seed), int64_t(1) << 24, 8);
   return mac(int64_t(seed), e, 0, 15);
+}
+
+int window_bias(int w) {
+  if (w <= 0) return 0;
+  const double updates = double(1 << w);
+  const double bias = 2560.0 / std::log(10.0) * (std::log(updates / 2.0) - digamma((updates - 1.0) / 2.0));
+  return int(std::lround(bias));
 }
 
 int log_table(int k) { return int(std::lround(65536.0 * std::log2(1.0 + k / 64.0))); }
@@ -251,10 +271,15 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
   // continuity
   const bool continuous = s.period_valid && ((pi - s.period_index) & 0xffff) == n_periods;
+  // A continuous dump advanced by exactly int_periods, so its integration
+  // has the channel's full length.
+  const bool regular = continuous;
   trace_.continuous = continuous;
 
   // discriminators
-  int ep = (ip == 0 && qp == 0) ? 0 : cordic(ip, qp, false).angle;
+  const CordicResult prompt = cordic(ip, qp, false);
+  const int ep = (ip == 0 && qp == 0) ? 0 : prompt.angle;
+  const int64_t mp = prompt.magnitude;
   const int64_t cross = mac(-int64_t(s.prompt_q), ip, mac(s.prompt_i, qp, 0, 0), 0);
   const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, 0, 0), 0);
   const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
@@ -342,22 +367,25 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     s.fd = fd;
     s.pll_lock = lk >= 0;
 
-    // C/N0 window
-    if (!continuous) {
+    // C/N0 window on the prompt envelope, regular updates only
+    if (!regular) {
       s.asum = 0;
       s.psum = 0;
       s.count = 0;
+    } else {
+      s.asum = uint32_t(s.asum + uint32_t(mp));
+      s.psum = (s.psum + uint64_t(nbp)) & ((uint64_t(1) << 40) - 1);
+      s.count = (s.count + 1) & 0xff;
     }
-    s.asum = uint32_t(s.asum + uint32_t(ip < 0 ? -ip : ip));
-    s.psum = (s.psum + uint64_t(nbp)) & ((uint64_t(1) << 40) - 1);
-    s.count = (s.count + 1) & 0xff;
-    if (s.count == (1 << p.cn0_window)) {
-      const int64_t a = int64_t(s.asum >> p.cn0_window);
-      const int64_t pw = int64_t(s.psum >> p.cn0_window);
-      const int64_t ps = mac(a, a, 0, 16);
-      const int64_t pn = mac(a, -a, pw, 16);
+    if (regular && s.count == (1 << p.cn0_window)) {
+      const int w = p.cn0_window;
+      const int64_t a = int64_t(s.asum >> w);
+      const int64_t u = int64_t((s.psum << 1) >> w);
+      const int64_t g = mac(a, kEnvelopeGain, 0, 24);
+      const int64_t ps = mac(g, g, -u, 15);
+      const int64_t pn = mac(g, -g, 2 * u, 15);
       int64_t cn0 = int64_t(log_level(uint64_t(std::max<int64_t>(ps, 1))).level) -
-                    log_level(uint64_t(std::max<int64_t>(pn, 1))).level + p.t_offset;
+                    log_level(uint64_t(std::max<int64_t>(pn, 1))).level + p.t_offset - window_bias(w);
       cn0 = std::min<int64_t>(65535, std::max<int64_t>(0, cn0));
       s.cn0 = int(cn0);
       s.asum = 0;

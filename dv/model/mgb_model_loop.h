@@ -45,6 +45,12 @@ struct LogResult {
 LogResult log_level(uint64_t v);
 int log_table(int k);
 
+// C/N0 estimate constants: sqrt(2) / K in Q.24 with the CORDIC gain K, and
+// the window bias B[w] in 1/256 dB from its digamma formula
+constexpr int64_t kEnvelopeGain = 14408027;
+double digamma(double x);
+int window_bias(int w);
+
 struct LoopItem {
   int kind = kLoopItemRecord;
   bool hw_loop = false;

@@ -974,6 +974,84 @@ void test_bit_sync() {
   }
 }
 
+// C/N0 estimate: constants, one window against the formula in double precision, and the
+// mean error of many windows of Gaussian prompts
+void test_cn0() {
+  std::printf("C/N0 estimate on the prompt envelope\n");
+  double gain = 1.0;
+  for (int i = 0; i < 16; ++i) gain *= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
+  check(kEnvelopeGain == std::llround(std::ldexp(std::sqrt(2.0) / gain, 24)), "envelope gain sqrt(2) / K in Q.24");
+  const int table[8] = {0, 2183, 730, 315, 148, 72, 35, 17};
+  bool same = true;
+  for (int w = 0; w < 8; ++w) same = same && window_bias(w) == table[w];
+  check(same, "window bias B[w]");
+
+  uint32_t words[8];
+  example_profile(words, false, false);
+  std::mt19937 rng(45);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  bool formula_ok = true;
+  double worst = 0.0;
+  double sum_error = 0.0;
+  int windows = 0;
+  for (int trial = 0; trial < 400; ++trial) {
+    LoopBench b;
+    b.loop.set_profile(0, words);
+    b.init(0, 107268000);
+    // 45 dB-Hz at 1 ms: amplitude over noise per component is sqrt(2 C/N0 T)
+    const double noise = 4000.0 + 100.0 * (trial % 7);
+    const double amplitude = noise * std::sqrt(2.0 * std::pow(10.0, 4.5) * 1.0e-3);
+    const int64_t lead[6] = {0, 0, int64_t(amplitude), 0, 0, 0};
+    b.dump(lead);
+    double envelope = 0.0, power = 0.0;
+    int closed = 0;
+    for (int k = 0; k < 32; ++k) {
+      const double phase = 0.02 * normal(rng);
+      const double sign = (rng() & 1) ? 1.0 : -1.0;
+      const int64_t i = std::llround(sign * amplitude * std::cos(2 * M_PI * phase) + noise * normal(rng));
+      const int64_t q = std::llround(sign * amplitude * std::sin(2 * M_PI * phase) + noise * normal(rng));
+      const int64_t taps[6] = {i / 2, q / 2, i, q, i / 2, q / 2};
+      b.dump(taps);
+      closed += b.loop.trace().window_closed;
+      envelope += std::hypot(double(i), double(q)) / 32.0;
+      power += (double(i) * i + double(q) * q) / 32.0;
+    }
+    const double exact = 10.0 * std::log10((2.0 * envelope * envelope - power) / (2.0 * (power - envelope * envelope))) +
+                         30.0 - table[5] / 256.0;
+    const double got = b.loop.state(3).cn0 / 256.0;
+    const double e = std::fabs(got - exact);
+    worst = std::max(worst, e);
+    // The CORDIC's gain error (8 / |v|) and the truncated sums enter the noise
+    // term, which at 45 dB-Hz is 1/63 of the envelope's square, so they can
+    // move the estimate by about 0.1 dB.
+    formula_ok = formula_ok && closed == 1 && e <= 0.2;
+    sum_error += got - 45.0;
+    ++windows;
+  }
+  const double mean_error = sum_error / windows;
+  std::printf("  worst difference from the formula %.4f dB, mean error of %d windows at 45 dB-Hz %+.3f dB\n",
+              worst, windows, mean_error);
+  check(formula_ok, "one window of 32 updates within 0.2 dB of the formula");
+  // the specification gives +0.03 dB and 1.17 dB for one window; 400 windows average to 0.06 dB
+  check(std::fabs(mean_error - 0.03) < 0.25, "mean error of 400 windows at 45 dB-Hz");
+
+  // a discontinuity empties the window, so 32 more updates are needed
+  LoopBench b;
+  b.loop.set_profile(0, words);
+  b.init(0, 107268000);
+  const int64_t taps[6] = {50000, 0, 100000, 0, 50000, 0};
+  int closed = 0;
+  for (int k = 0; k < 20; ++k) b.dump(taps);
+  b.period = (b.period + 3) & 0xffff;
+  for (int k = 0; k < 32; ++k) {
+    b.dump(taps);
+    closed += b.loop.trace().window_closed;
+  }
+  check(closed == 0, "no window closes within 32 dumps of a discontinuity");
+  b.dump(taps);
+  check(b.loop.trace().window_closed, "the window closes on the 32nd regular update after it");
+}
+
 // the loop engine inside the full model: loop-init at a commit, commands at the next visit,
 // loop fields in the records, a mode change and a stale command
 void test_model_loop() {
@@ -1051,6 +1129,7 @@ int main(int argc, char **argv) {
   test_discriminators();
   test_filter_steps();
   test_bit_sync();
+  test_cn0();
   test_model_loop();
   std::printf("brute-force comparison, %d seeds\n", seeds);
   for (int s = 1; s <= seeds; ++s) test_brute_force(unsigned(s));

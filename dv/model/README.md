@@ -107,7 +107,11 @@ discriminators against double-precision formulas (4.7 + 2^16/|P|, 8 and 4
 units), the step responses of the second- and third-order PLL, the FLL,
 the first-order DLL and the carrier aiding against the continuous-time
 gains (1 %), bit sync and data bits on a synthetic 20 ms bit stream with
-the edge at three positions, and hardware loops inside the full model. It
+the edge at three positions, the C/N0 estimate (its envelope gain and
+window bias table, one window against the estimator's formula in double
+precision within 0.2 dB, the mean of 400 windows of Gaussian prompts at
+45 dB-Hz, and the window restart after a discontinuity), and hardware
+loops inside the full model. It
 also checks the sine and cosine table against its formula, GPS C/A PRN 1 and 2 against the
 phase-selector construction (PRN 1 starts 1100100000), the reload count of
 an L5-style register, the BOC formula, a hand-computed dump of a constant
