@@ -216,6 +216,12 @@ int64_t magnitude_bits(int64_t v) { return v < 0 ? -1 - v : v; }
 
 int32_t wrap32(int64_t v) { return int32_t(uint32_t(uint64_t(v))); }
 
+// extra shift of the integrator gains on a short integration, floor(log2(floor(3 N / 2)))
+int short_gain_shift(int n_periods) {
+  const int v = (3 * n_periods) / 2;
+  return v <= 1 ? 0 : bit_length(uint64_t(v)) - 1;
+}
+
 // a gain field applied to a discriminator, MAC(g.m, e << 8, g.s, c)
 int64_t gain(int m, int s, int e, int64_t c) { return mac(m, int64_t(e) * 256, c, s); }
 
@@ -270,11 +276,13 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int32_t ql = operand(item.beat[5] >> 32, p.tap_shift);
 
   // continuity
-  const bool continuous = s.period_valid && ((pi - s.period_index) & 0xffff) == n_periods;
-  // A continuous dump advanced by exactly int_periods, so its integration
-  // has the channel's full length.
-  const bool regular = continuous;
+  // the length of this integration against the one the last command set
+  const int length = (pi - s.period_index) & 0xffff;
+  const bool continuous = s.period_valid && length == s.next_length;
+  const bool short_integration = continuous && length < n_periods;
+  const bool regular = continuous && length == n_periods;
   trace_.continuous = continuous;
+  trace_.short_integration = short_integration;
 
   // discriminators
   const CordicResult prompt = cordic(ip, qp, false);
@@ -285,7 +293,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
   const int k = std::max(0, bit_length(both) - 22);
   int ef = (cross == 0 && dot == 0) ? 0 : cordic(dot >> k, cross >> k, p.fll_wide).angle;
-  if (!(s.prompt_valid && continuous)) ef = 0;
+  if (!(s.prompt_valid && s.period_valid && length == n_periods)) ef = 0;
   const int64_t me = cordic(ie, qe, false).magnitude;
   const int64_t ml = cordic(il, ql, false).magnitude;
   const int64_t sum = me + ml;
@@ -307,7 +315,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   int position = 0;
   if (bits_on) {
     if (continuous) {
-      position = s.position + n_periods;
+      position = s.position + length;
       if (position >= p.bit_period) position -= p.bit_period;
     } else {
       for (int &bin : s.bins) bin = 0;
@@ -340,8 +348,10 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     // carrier and code filters
     const int64_t va = int64_t(uint64_t(s.vel) + uint64_t(s.acc));
     const int64_t fnew = gain(p.k1m, p.k1s, ep, s.vel);
-    const int64_t t1 = gain(p.k2m, p.k2s, ep, va);
-    const int64_t acc = gain(p.k3m, p.k3s, ep, s.acc);
+    // integrator gains of a short integration act over fewer periods
+    const int scale = short_integration ? short_gain_shift(n_periods) : 0;
+    const int64_t t1 = gain(p.k2m, std::min(63, p.k2s + scale), ep, va);
+    const int64_t acc = gain(p.k3m, std::min(63, p.k3s + 2 * scale), ep, s.acc);
     const int64_t vel = gain(p.kfm, p.kfs, ef, t1);
     const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
     const int64_t df = int64_t(f) - int64_t(s.fref);
@@ -349,7 +359,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     const int64_t aid1 = mac(p.am, df & 0xff, s.base, p.as);
     const int64_t aid2 = mac(p.am, df >> 8, aid1, (p.as - 8) & 63);
     const int64_t rnew = gain(p.c1m, p.c1s, d, aid2);
-    const int64_t base = gain(p.c2m, p.c2s, d, s.base);
+    const int64_t base = gain(p.c2m, std::min(63, p.c2s + scale), d, s.base);
     const uint32_t r = uint32_t(uint64_t(rnew) >> 16);
     s.vel = vel;
     s.acc = acc;
@@ -401,6 +411,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
     // bit synchronization histogram
     bool declared = false;
+    const bool sync_before = s.sync;
     if (bits_on && continuous && s.prompt_valid && lock_before && !s.sync) {
       if ((s.prompt_i < 0) != (ip < 0)) {
         int &bin = s.bins[old_position];
@@ -429,6 +440,11 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
       if (delta == 0) delta = p.bit_period;
       out.command.align = true;
       out.command.int_count = ((delta - 1) % n_periods) + 1;
+    } else if (bits_on && n_periods > 1 && s.pll_lock && !sync_before) {
+      // edge search on one-period integrations
+      out.command.align = true;
+      out.command.int_count = 1;
+      trace_.search = true;
     }
 
     s.prompt_i = ip;
@@ -465,6 +481,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   }
   s.period_index = pi;
   s.period_valid = true;
+  s.next_length = (out.command.has_command && out.command.align) ? out.command.int_count : n_periods;
 }
 
 uint64_t Loop::status_of(const LoopState &s) {

@@ -109,6 +109,7 @@ struct LoopState {
   uint64_t psum = 0;
   int count = 0;
   int bins[20] = {0};
+  int next_length = 0;  // E, the length the last command set for the next integration
 };
 
 // Profile fields as the engine reads them
@@ -128,6 +129,8 @@ struct LoopTrace {
   int ep = 0, ef = 0, d = 0;
   int64_t me = 0, ml = 0;
   bool continuous = false;
+  bool short_integration = false;
+  bool search = false;
   bool full = false;
   bool window_closed = false;
   bool sync_declared = false;

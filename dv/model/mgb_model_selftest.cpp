@@ -974,6 +974,62 @@ void test_bit_sync() {
   }
 }
 
+// Realignment of N-period integrations: a period-level plant that starts each integration
+// with the length the last command set, as the correlator does, and bits of 20 periods
+void test_realign() {
+  std::printf("edge search and realignment of 4- and 5-period integrations\n");
+  for (int n = 4; n <= 5; ++n) {
+    for (int offset = 0; offset < n; ++offset) {
+      uint32_t words[8];
+      example_profile(words, false, false);
+      LoopBench b;
+      b.loop.set_profile(0, words);
+      b.init(0, 107268000);
+      std::mt19937 rng(300 + 10 * n + offset);
+      std::vector<int> bit_sign(4000);
+      for (int &v : bit_sign) v = (rng() & 1) ? 1 : -1;
+      // period p belongs to bit p / 20; the first boundary sits offset periods after an edge
+      long start = 40 + offset;
+      int length = n;
+      bool declared = false, searched = false, short_seen = false;
+      int misaligned = 0, aligned_boundaries = 0, bits_done = 0, bit_errors = 0;
+      long sync_at = -1;
+      for (int k = 0; k < 3000 && start + 20 < long(bit_sign.size()) * 20; ++k) {
+        long sum = 0;
+        for (long q = start; q < start + length; ++q) sum += bit_sign[q / 20];
+        const int64_t i = 2000 * sum;
+        const int64_t taps[6] = {i / 2, 0, i, 0, i / 2, 0};
+        b.period = (b.period + length - n) & 0xffff;  // dump() adds n
+        const LoopOutput o = b.dump(taps, 0, 0, n);
+        const LoopTrace &t = b.loop.trace();
+        searched = searched || t.search;
+        short_seen = short_seen || t.short_integration;
+        if (t.sync_declared) {
+          declared = true;
+          sync_at = start + length;
+        }
+        const long end = start + length;
+        if (declared && sync_at >= 0 && end > sync_at + 20) {
+          if (end % 20 == 0) ++aligned_boundaries;
+          if ((start / 20) != ((end - 1) / 20)) ++misaligned;
+        }
+        if (t.bit_done && declared && end > sync_at) {
+          ++bits_done;
+          const int sent = bit_sign[(end - 1) / 20];
+          if (b.loop.state(3).data_bit != (sent < 0) || !b.loop.state(3).data_valid) ++bit_errors;
+        }
+        start = end;
+        length = (o.command.has_command && o.command.align) ? o.command.int_count : n;
+      }
+      const std::string tag = " (N = " + std::to_string(n) + ", offset " + std::to_string(offset) + ")";
+      check(searched && short_seen, ("edge search on short integrations" + tag).c_str());
+      check(declared && b.loop.state(3).sync, ("sync declared" + tag).c_str());
+      check(misaligned == 0 && aligned_boundaries > 20, ("integrations on bit edges after sync" + tag).c_str());
+      check(bits_done > 20 && bit_errors == 0, ("data bits decoded" + tag).c_str());
+    }
+  }
+}
+
 // C/N0 estimate: constants, one window against the formula in double precision, and the
 // mean error of many windows of Gaussian prompts
 void test_cn0() {
@@ -1129,6 +1185,7 @@ int main(int argc, char **argv) {
   test_discriminators();
   test_filter_steps();
   test_bit_sync();
+  test_realign();
   test_cn0();
   test_model_loop();
   std::printf("brute-force comparison, %d seeds\n", seeds);
