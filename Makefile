@@ -22,6 +22,8 @@
 #         32 codes against 30 ms, 100 seeded detection trials at 40 dB-Hz
 #         (ACQ_JOBS runs at a time) and 64 channels at full load while a
 #         32-code search runs. Every search is compared with the NumPy model.
+# cn0-study  Bias and spread of the loop engine's C/N0 estimate after one
+#         window, by NumPy on the specified arithmetic (CN0_ARGS adds options).
 # jitter  The top-level jitter test at full length, outside CI (ten minutes
 #         or more): PLL and DLL thermal-noise jitter at 45 dB-Hz against
 #         theory, with the statistical error of each estimate.
@@ -60,7 +62,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter clean
+.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-study clean
 
 all: lint test elab
 
@@ -131,6 +133,9 @@ run-%:
 jitter:
 	$(MAKE) --no-print-directory build-tb_top
 	$(MAKE) --no-print-directory run-tb_top TESTS=jitter
+
+cn0-study:
+	python3 dv/tb_loop/cn0_study.py --seed $(SEED) $(CN0_ARGS)
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

@@ -219,27 +219,86 @@ holds otherwise.
 C/N0 estimate
 -------------
 
-We use the signal-to-noise-variance estimator over a window of
-``2^cn0_window`` full updates. A full update that is not continuous or
-follows a short path starts a new window with itself. Otherwise it adds
-to the window:
+We estimate C/N0 from the prompt's envelope over a window of
+``W = 2^w`` full updates, ``w`` being the profile's ``cn0_window`` (1 to
+7). The envelope is the CORDIC magnitude ``MP`` of ``(iP, qP)`` that the
+Costas discriminator computes anyway. It does not depend on the residual
+carrier phase, so phase wander (for example the steps of the three-level
+carrier table at low Doppler, or dynamics) is not taken for noise, and it
+does not depend on the data bit either.
 
-* ``ASUM' = ASUM + |iP|`` (32 bits unsigned)
+A full update is *regular* when it is continuous and its integration is
+``int_periods`` long (see `Period index and continuity`_). A regular full
+update adds to the window:
+
+* ``ASUM' = ASUM + MP`` (32 bits unsigned)
 * ``PSUM' = PSUM + NBP`` (40 bits unsigned)
 * ``COUNT' = COUNT + 1``
 
-When ``COUNT'`` reaches ``2^cn0_window`` the window closes. With
-``A = ASUM' >> cn0_window`` and ``P = PSUM' >> cn0_window``:
+A short path, or a full update that is not regular, empties the window
+(sums and count to zero) and adds nothing. So a window only holds
+integrations of the channel's full length, and ``t_offset`` must be
+``-10 log10 T`` for ``T`` equal to ``int_periods`` code periods.
 
-* ``PS = MAC(A, A, 16, 0)``, the signal power
-* ``PN = MAC(A, -A, 16, P)``, the noise power
-* ``CN0 = clamp(L(max(PS, 1)) - L(max(PN, 1)) + t_offset, 0, 65535)``
+When ``COUNT'`` reaches ``W`` the window closes:
 
-where ``L`` is the logarithm unit (1/256 dB) and ``t_offset`` is the
-profile's ``-10 log10 T`` in the same units. ``CN0`` is in units of
-1/256 dB-Hz. The sums and the count then restart from zero and the code
-lock flag is updated. Between windows ``CN0`` keeps its last value, and it
-is 0 after a loop-init.
+* ``A = ASUM' >> w``, the mean envelope with the CORDIC gain
+* ``U = (2 PSUM') >> w``, twice the mean power
+* ``G = MAC(A, 14408027, 24, 0)``, that is ``sqrt(2) A / K`` with the
+  CORDIC gain ``K = 1.6467602``
+* ``PS = MAC(G, G, 15, -U)``, twice the signal power
+* ``PN = MAC(G, -G, 15, 2 U)``, twice the noise power
+* ``CN0 = clamp(L(max(PS, 1)) - L(max(PN, 1)) + t_offset - B[w], 0, 65535)``
+
+where ``L`` is the logarithm unit (1/256 dB), ``t_offset`` is the
+profile's ``-10 log10 T`` in the same units and ``B`` is the table below.
+``CN0`` is in units of 1/256 dB-Hz. The sums and the count then restart
+from zero and the code lock flag is updated. Between windows ``CN0`` keeps
+its last value, and it is 0 after a loop-init.
+
+With the envelope ``M`` and the mean power ``P`` of a window, the
+envelope's spread ``P - M^2`` only holds the noise along the signal, half
+of the noise power. So the noise power is ``2 (P - M^2)`` and the signal
+power is ``P`` less that, which is ``2 M^2 - P``. The noise estimate of a
+window has ``W - 1`` degrees of freedom, and ``B[w]`` takes out the mean
+of its logarithm at high C/N0,
+``B[w] = round(2560 / ln 10 * (ln(W / 2) - psi((W - 1) / 2)))`` with the
+digamma function ``psi``:
+
+====  ====  ====  ====  ====  ====  ====  ====  ====
+w     0     1     2     3     4     5     6     7
+====  ====  ====  ====  ====  ====  ====  ====  ====
+B     0     2183  730   315   148   72    35    17
+====  ====  ====  ====  ====  ====  ====  ====  ====
+
+A window of one update (``w = 0``) has no noise estimate and gives no
+useful ``CN0``.
+
+**Accuracy.** The error of one window's estimate, from ``make
+cn0-study`` (2,000 windows for each entry, prompts with the specified
+arithmetic, bit-aligned integrations and no phase error), as bias and
+standard deviation in dB, for a window of 32 updates:
+
+===========  ============  ============  ============  ============  ============
+``N`` (ms)   30 dB-Hz      35 dB-Hz      40 dB-Hz      45 dB-Hz      50 dB-Hz
+===========  ============  ============  ============  ============  ============
+1            +2.56, 1.39   +0.61, 1.32   +0.13, 1.23   +0.03, 1.17   -0.05, 1.13
+2            +1.13, 1.34   +0.22, 1.26   +0.04, 1.13   +0.02, 1.15   -0.02, 1.12
+4            +0.42, 1.32   +0.13, 1.22   +0.07, 1.14   -0.07, 1.14   -0.03, 1.12
+5            +0.30, 1.31   +0.06, 1.19   -0.04, 1.12   +0.01, 1.16   +0.03, 1.13
+10           +0.16, 1.18   -0.00, 1.12   +0.04, 1.11   +0.00, 1.13   -0.07, 1.10
+20           +0.06, 1.18   +0.01, 1.16   -0.02, 1.14   +0.03, 1.10   -0.04, 1.13
+===========  ============  ============  ============  ============  ============
+
+The spread falls as ``1 / sqrt(W)``: a window of 8 updates gives 2.4 to
+3.0 dB, one of 128 updates 0.55 to 0.7 dB, with the same bias. The bias
+at 30 dB-Hz and short integrations comes from the envelope of a signal
+near the noise, which reads high. A residual phase error of 15 degrees
+rms (``make cn0-study CN0_ARGS="--phase 15"``) moves no entry by more
+than 0.02 dB. Amplitude wander from one integration to the next does
+count as noise: 1% rms (``CN0_ARGS="--amplitude 0.01"``) takes 0.1 to
+0.4 dB off at 45 and 50 dB-Hz up to 5 ms, and 1.5 dB at 50 dB-Hz and
+20 ms.
 
 Bit synchronization and data bits
 ---------------------------------
@@ -498,7 +557,9 @@ Cycle 0 is the cycle in which a dump is accepted (``item_valid_i`` and
 ``n + 17`` (CORDIC), ``n + 4`` (MAC), ``n + 3`` (reciprocal) or ``n + 6``
 (logarithm). Every hardware-loop dump runs this schedule whether it takes
 the short path or not; the short path only changes what is stored and
-sent.
+sent. The window-end operations (``G``, ``PS``, ``PN`` and their
+logarithms) run on every dump, and their results are used at a window end
+only.
 
 =====  ===================  ============================  ==================
 Cycle  CORDIC               MAC                           Other
@@ -512,26 +573,28 @@ Cycle  CORDIC               MAC                           Other
 8                           ``DOT``
 9                           ``NBP``
 10                          ``NBD``
-11                          ``PS`` (window end)
 13                                                        normalize ``CROSS``, ``DOT``
-15     frequency ``eF``     ``PN`` (window end)
-16                                                        log of ``PS``
+15     frequency ``eF``
 17                          ``LK``
-20                                                        log of ``PN``, ``S``, ``DIF``
-21                                                        reciprocal of ``S``
-22                          ``FNEW``
-23                          ``T1``
+20                                                        ``S``, ``DIF``
+21                                                        reciprocal of ``S``, add ``MP``
+22                          ``FNEW``                      ``A``, ``U``
+23                          ``G``
 24                          ``ACC'``
 25                          ``EN``
 26                          ``Q0``
+27                          ``PS``
 28                          ``AID1``
-31                          ``D``
+29                          ``PN``
+30                          ``T1``
+31                          ``D``                         log of ``PS``
 32                          ``AID2``
-33                          ``VEL'``
+33                                                        log of ``PN``
+34                          ``VEL'``
 36                          ``RNEW``
 37                          ``BASE'``
-38-40                                                     write words 3, 2, 1
-41                                                        ``cmd_valid_o``
+38-39                                                     write words 3, 2
+41                                                        ``cmd_valid_o``, write word 1
 42                                                        write word 0, next item
 =====  ===================  ============================  ==================
 
