@@ -88,6 +88,26 @@ module tb_loop;
     output int taps[10],
     int noise
   );
+  import "DPI-C" function void plant_integrate_periods(
+    chandle handle,
+    int periods,
+    input real offsets[5],
+    output int taps[10],
+    int noise
+  );
+  import "DPI-C" function void plant_periods(
+    chandle handle,
+    int period_samples,
+    int bit_periods,
+    int offset
+  );
+  import "DPI-C" function void plant_wander(
+    chandle handle,
+    real peak_cycles,
+    int steps
+  );
+  import "DPI-C" function int plant_edge_phase(chandle handle);
+  import "DPI-C" function int plant_last_bit(chandle handle);
   import "DPI-C" function void plant_errors(
     chandle handle,
     output real phase_error,

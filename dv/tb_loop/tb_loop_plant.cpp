@@ -44,6 +44,18 @@ struct Plant {
   int bit_period = 20;             // integrations per data bit, 0 for no data
   int bit_phase = 0;
   double time = 0.0;
+
+  // period mode: data bits in code periods, at any offset from the integrations
+  int period_samples = 0;          // 0 for integration mode
+  int bit_periods = 20;
+  int64_t periods_done = 0;        // code periods integrated so far
+  int bit_offset = 0;              // periods_done mod bit_periods at a bit edge
+
+  // phase wander the loops cannot follow: a sawtooth of this peak, in cycles, stepped once per
+  // integration and repeating every wander_steps integrations
+  double wander = 0.0;
+  int wander_steps = 1;
+  int wander_index = 0;
 };
 
 double triangle(double x) {
@@ -119,13 +131,46 @@ void plant_nco(void *handle, int carrier_rate, int code_rate, int delay_blocks) 
   }
 }
 
-// one integration; taps[2t] is I and taps[2t+1] is Q of tap t, offsets in chips
-void plant_integrate(void *handle, const double *offsets, int *taps, int noise) {
+// data bits by code period: bit edges where periods_done mod bit_periods equals offset
+void plant_periods(void *handle, int period_samples, int bit_periods, int offset) {
   Plant *p = static_cast<Plant *>(handle);
-  const int blocks = (p->samples + kBlock - 1) / kBlock;
+  p->period_samples = period_samples;
+  p->bit_periods = bit_periods;
+  p->bit_offset = offset;
+  p->periods_done = 0;
+}
+
+void plant_wander(void *handle, double peak_cycles, int steps) {
+  Plant *p = static_cast<Plant *>(handle);
+  p->wander = peak_cycles;
+  p->wander_steps = std::max(1, steps);
+}
+
+// periods since the last bit edge at the end of the last integration, 0 on an edge
+int plant_edge_phase(void *handle) {
+  const Plant *p = static_cast<Plant *>(handle);
+  int phase = int((p->periods_done - p->bit_offset) % p->bit_periods);
+  return phase < 0 ? phase + p->bit_periods : phase;
+}
+
+// data sign of the last code period integrated, 1 for a negative bit
+int plant_last_bit(void *handle) { return static_cast<Plant *>(handle)->data_sign < 0.0; }
+
+// one integration of samples_total samples; taps[2t] is I and taps[2t+1] is Q of tap t, offsets
+// in chips
+static void integrate(Plant *p, int samples_total, const double *offsets, int *taps, int noise) {
+  const int blocks = (samples_total + kBlock - 1) / kBlock;
+  const bool by_period = p->period_samples > 0;
   double sum_i[5] = {0, 0, 0, 0, 0};
   double sum_q[5] = {0, 0, 0, 0, 0};
+  const double step = p->wander_steps > 1 ? double(p->wander_index) / (p->wander_steps - 1) : 0.5;
+  const double wander = p->wander * (2.0 * step - 1.0);
+  p->wander_index = (p->wander_index + 1) % p->wander_steps;
+  int block_in_period = 0;
   for (int b = 0; b < blocks; ++b) {
+    if (by_period && block_in_period == 0) {
+      if (plant_edge_phase(p) == 0 && (p->rng() & 1)) p->data_sign = -p->data_sign;
+    }
     if (p->switch_blocks == 0) {
       p->nco_carrier = p->next_carrier;
       p->nco_code = p->next_code;
@@ -133,18 +178,19 @@ void plant_integrate(void *handle, const double *offsets, int *taps, int noise) 
     } else if (p->switch_blocks > 0) {
       --p->switch_blocks;
     }
-    const int n = std::min(kBlock, p->samples - b * kBlock);
+    const int n = std::min(kBlock, samples_total - b * kBlock);
     const double dt = n / p->fs;
     const double signal_code = p->chip_rate * (1.0 + p->doppler / p->carrier_hz);
     const double df = p->nco_carrier - p->doppler;  // replica minus signal
     // mean phasor over the block
     const double start = p->phase_error;
     const double span = df * dt;
-    const double mid = start + 0.5 * span;
+    const double mid = start + 0.5 * span + wander;
     const double loss = std::fabs(span) < 1e-12 ? 1.0 : std::sin(M_PI * span) / (M_PI * span);
     const double code_mid = p->code_error + 0.5 * (p->nco_code - signal_code) * dt;
+    const double sign = by_period ? p->data_sign : 1.0;
     for (int t = 0; t < 5; ++t) {
-      const double r = triangle(code_mid + offsets[t]) * loss * double(n) / p->samples;
+      const double r = sign * triangle(code_mid + offsets[t]) * loss * double(n) / p->samples;
       // wipe-off by exp(-j replica): the signal phase minus the replica phase
       sum_i[t] += r * std::cos(-kTwoPi * mid);
       sum_q[t] += r * std::sin(-kTwoPi * mid);
@@ -153,24 +199,42 @@ void plant_integrate(void *handle, const double *offsets, int *taps, int noise) 
     p->code_error += (p->nco_code - signal_code) * dt;
     p->doppler += p->doppler_rate * dt;
     p->time += dt;
+    if (by_period && ++block_in_period * kBlock >= p->period_samples) {
+      block_in_period = 0;
+      ++p->periods_done;
+    }
   }
-  if (p->bit_period > 0) {
+  if (!by_period && p->bit_period > 0) {
     if (p->bit_phase == 0 && (p->rng() & 1)) p->data_sign = -p->data_sign;
     p->bit_phase = (p->bit_phase + 1) % p->bit_period;
   }
   const double limit = double((1 << 27) - 1);
+  const double sigma = p->sigma * std::sqrt(double(samples_total) / p->samples);
   for (int t = 0; t < 5; ++t) {
-    double vi = p->amplitude * p->data_sign * sum_i[t];
-    double vq = p->amplitude * p->data_sign * sum_q[t];
+    const double sign = by_period ? 1.0 : p->data_sign;
+    double vi = p->amplitude * sign * sum_i[t];
+    double vq = p->amplitude * sign * sum_q[t];
     if (noise) {
-      vi += p->sigma * p->normal(p->rng);
-      vq += p->sigma * p->normal(p->rng);
+      vi += sigma * p->normal(p->rng);
+      vq += sigma * p->normal(p->rng);
     }
     vi = std::fmax(-limit - 1.0, std::fmin(limit, std::round(vi)));
     vq = std::fmax(-limit - 1.0, std::fmin(limit, std::round(vq)));
     taps[2 * t] = int(vi);
     taps[2 * t + 1] = int(vq);
   }
+}
+
+void plant_integrate(void *handle, const double *offsets, int *taps, int noise) {
+  Plant *p = static_cast<Plant *>(handle);
+  integrate(p, p->samples, offsets, taps, noise);
+}
+
+// an integration of a given number of code periods, in period mode
+void plant_integrate_periods(void *handle, int periods, const double *offsets, int *taps,
+                             int noise) {
+  Plant *p = static_cast<Plant *>(handle);
+  integrate(p, periods * p->period_samples, offsets, taps, noise);
 }
 
 void plant_errors(void *handle, double *phase_error, double *freq_error, double *code_error) {

@@ -472,6 +472,69 @@
       if (!locked) fail("no lock after the handover");
     endtask
 
+    // C/N0 at 45 and 38 dB-Hz while the carrier phase wanders by a sawtooth of 12 degrees peak
+    // that steps once per integration and repeats every six, as the three-level carrier table
+    // gives near zero Doppler. The mean of 24 windows of 32 updates must lie within the
+    // specification's bias (0.2 dB at these levels) plus three standard errors of the mean
+    // (0.7 dB) of the signal's C/N0, and no window may be off by more than five spreads (6 dB).
+    task automatic test_cn0_phase();
+      int channels[$] = '{20, 21};
+      real truth[2] = '{45.0, 38.0};
+      real sum[2];
+      real worst[2];
+      real estimate;
+      int windows;
+      logic [63:0] status;
+      load_tuned_profiles();
+      setup_channels(channels, 1'b1, 1'b1);
+      foreach (channels[k]) begin
+        chans[channels[k]].profile = 0;
+        make_plant(channels[k], 40.0 + 300.0 * k, 3.0, 0.05, truth[k]);
+        plant_wander(chans[channels[k]].plant, 12.0 / 360.0, 6);
+        push(init_item(channels[k]));
+        sum[k] = 0.0;
+        worst[k] = 0.0;
+      end
+      windows = 0;
+      for (int n = 0; n < 32 * 34; n++) begin
+        foreach (channels[k]) closed_step(channels[k]);
+        // a window closes on every 32nd regular update, and the first update is not regular
+        if (n >= 32 * 10 && n % 32 == 0) begin
+          windows++;
+          foreach (channels[k]) begin
+            read_status(channels[k], status);
+            estimate = real'(status[15:0]) / 256.0;
+            sum[k] += estimate;
+            if (abs_real(estimate - truth[k]) > worst[k]) worst[k] = abs_real(estimate - truth[k]);
+            if (!status[17]) fail($sformatf("channel %0d: code lock lost", channels[k]));
+          end
+        end
+      end
+      foreach (channels[k]) begin
+        $display("  channel %0d at %0.1f dB-Hz: mean C/N0 %f dB-Hz over %0d windows, worst error %f dB",
+                 channels[k], truth[k], sum[k] / windows, windows, worst[k]);
+        if (abs_real(sum[k] / windows - truth[k]) > 0.9) begin
+          fail($sformatf("channel %0d: mean C/N0 %f dB-Hz, the signal has %0.1f", channels[k],
+                         sum[k] / windows, truth[k]));
+        end
+        if (worst[k] > 6.0) fail($sformatf("channel %0d: a window off by %f dB", channels[k],
+                                           worst[k]));
+      end
+    endtask
+
+    // one closed-loop dump of a plant channel, its command applied two blocks later
+    task automatic closed_step(int c);
+      int count;
+      count = command_count[c];
+      push(dump_item(c, 8'h00, plant_taps(c)));
+      while (command_count[c] == count) @(posedge clk);
+      if (last_command[c].has_command) begin
+        chans[c].carrier_rate = last_command[c].carrier_rate;
+        chans[c].code_rate = last_command[c].code_rate;
+        plant_nco(chans[c].plant, last_command[c].carrier_rate, last_command[c].code_rate, 2);
+      end
+    endtask
+
     // software loops by host commands, then a switch to hardware loops from the current rates
     task automatic test_mode_switch();
       bit locked;
@@ -780,7 +843,7 @@
 
     // ---------------------------------------------------------------- test list
 
-    localparam int NumDirected = 17;
+    localparam int NumDirected = 18;
     localparam int RandomTest = 99;
     string test_names[NumDirected] = '{
         "init_dump",
@@ -799,7 +862,8 @@
         "sync_first_term",
         "bad_before_sync",
         "fll_normalize",
-        "profile_writes"
+        "profile_writes",
+        "cn0_phase"
     };
     string only_test = "";
 
@@ -822,6 +886,7 @@
         14: test_bad_before_sync();
         15: test_fll_normalize();
         16: test_profile_writes();
+        17: test_cn0_phase();
         default: test_random(seed_value);
       endcase
     endtask

@@ -41,13 +41,6 @@ module mgb_loop
     KindDump = 2'd3
   } kind_e;
 
-  // Per-kind steps
-  localparam logic [StepWidth-1:0] StepPassEmit = 6'd2;
-  localparam logic [StepWidth-1:0] StepPassLast = 6'd3;
-  localparam logic [StepWidth-1:0] StepInitLast = 6'd4;
-  localparam logic [StepWidth-1:0] StepDumpEmit = 6'd41;
-  localparam logic [StepWidth-1:0] StepDumpLast = 6'd42;
-
   // Item intake
   logic active_q;
   logic busy_q;
@@ -113,7 +106,7 @@ module mgb_loop
       if (accept) begin
         busy_q <= 1'b1;
         kind_q <= kind_in;
-        step_q <= 6'd1;
+        step_q <= StepWidth'(1);
         emitted_q <= 1'b0;
       end else begin
         if (finish) begin
@@ -254,9 +247,9 @@ module mgb_loop
           ram_req = 1'b1;
           ram_we  = 1'b1;
           unique case (step_q)
-            6'd1: ram_word = WordTrack;
-            6'd2: ram_word = WordPower;
-            6'd3: ram_word = WordHistogram;
+            StepInitTrack: ram_word = WordTrack;
+            StepInitPower: ram_word = WordPower;
+            StepInitHistogram: ram_word = WordHistogram;
             default: begin
               ram_word  = WordFilter;
               ram_wdata = init_filter;

@@ -7,12 +7,8 @@
 // dump program.
 module mgb_loop_bitsync
   import mgb_pkg::*;
+  import mgb_loop_pkg::*;
 #(
-    localparam int unsigned StepWidth = 6,
-    localparam int unsigned PromptWidth = 23,
-    localparam int unsigned PositionWidth = 5,
-    localparam int unsigned Bins = 20,
-    localparam int unsigned BinWidth = 4,
     localparam int unsigned SumWidth = 32,
     localparam int unsigned BitCountWidth = 8
 ) (
@@ -56,12 +52,6 @@ module mgb_loop_bitsync
     output logic                            align_o,
     output logic        [IntCountWidth-1:0] int_count_o
 );
-
-  // Steps of the dump program
-  localparam logic [StepWidth-1:0] StepPosition = 6'd6;
-  localparam logic [StepWidth-1:0] StepDecide = 6'd7;
-  localparam logic [StepWidth-1:0] StepBits = 6'd8;
-  localparam logic [StepWidth-1:0] StepRealign = 6'd9;
 
   localparam int unsigned RemainderSteps = 5;
   localparam int unsigned WideWidth = IntCountWidth + RemainderSteps;

@@ -45,34 +45,12 @@ module mgb_loop_datapath
   localparam int unsigned AccumWidth = 64;
   localparam int unsigned ShiftWidth = 6;
   localparam int unsigned RateFraction = 16;
+  localparam int unsigned EnvelopeWidth = 27;
 
   typedef logic signed [PromptWidth-1:0] prompt_t;
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [AccumWidth-1:0] accum_t;
   typedef logic [7:0] tag_t;
-
-  // Steps
-  localparam logic [StepWidth-1:0] StepCross1 = 6'd3;
-  localparam logic [StepWidth-1:0] StepDot1 = 6'd4;
-  localparam logic [StepWidth-1:0] StepPowerI = 6'd5;
-  localparam logic [StepWidth-1:0] StepCross = 6'd7;
-  localparam logic [StepWidth-1:0] StepDot = 6'd8;
-  localparam logic [StepWidth-1:0] StepPower = 6'd9;
-  localparam logic [StepWidth-1:0] StepDifference = 6'd10;
-  localparam logic [StepWidth-1:0] StepSignal = 6'd11;
-  localparam logic [StepWidth-1:0] StepNoise = 6'd15;
-  localparam logic [StepWidth-1:0] StepLock = 6'd17;
-  localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
-  localparam logic [StepWidth-1:0] StepIntegral = 6'd23;
-  localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
-  localparam logic [StepWidth-1:0] StepNewton = 6'd25;
-  localparam logic [StepWidth-1:0] StepQuotient = 6'd26;
-  localparam logic [StepWidth-1:0] StepAidLow = 6'd28;
-  localparam logic [StepWidth-1:0] StepDiscriminator = 6'd31;
-  localparam logic [StepWidth-1:0] StepAidHigh = 6'd32;
-  localparam logic [StepWidth-1:0] StepVelocity = 6'd33;
-  localparam logic [StepWidth-1:0] StepCode = 6'd36;
-  localparam logic [StepWidth-1:0] StepBase = 6'd37;
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
@@ -127,10 +105,10 @@ module mgb_loop_datapath
   accum_t velocity_acceleration_q;
 
   always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepDot1)) begin
+    if (active && step_is(step_i, StepVelocityLow)) begin
       velocity_low_q <= {1'b0, filter_q.velocity[31:0]} + {1'b0, filter_q.acceleration[31:0]};
     end
-    if (active && step_is(step_i, StepPowerI)) begin
+    if (active && step_is(step_i, StepVelocityHigh)) begin
       velocity_acceleration_q <= {
         filter_q.velocity[63:32] + filter_q.acceleration[63:32] + 32'(velocity_low_q[32]),
         velocity_low_q[31:0]
@@ -171,8 +149,10 @@ module mgb_loop_datapath
   accum_t base_q;
 
   // Lock detectors and C/N0
+  logic [EnvelopeWidth-1:0] envelope;
   operand_t average_q;
-  accum_t power_average;
+  accum_t twice_power;
+  operand_t envelope_gain_q;
   logic signed [31:0] filtered_power_q;
   logic signed [31:0] filtered_difference_q;
   logic pll_lock_q;
@@ -185,15 +165,15 @@ module mgb_loop_datapath
       .rst_ni               (rst_ni),
       .run_i                (active),
       .step_i               (step_i),
-      .prompt_i             (scaled_prompt_i),
+      .envelope_i           (envelope),
       .short_i              (short_i),
-      .measured_i           (measured_q),
+      .regular_i            (continuous_q),
       .profile_i            (profile_i),
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
       .mac_result_i         (mac_result),
       .average_o            (average_q),
-      .power_average_o      (power_average),
+      .twice_power_o        (twice_power),
       .filtered_power_o     (filtered_power_q),
       .filtered_difference_o(filtered_difference_q),
       .pll_lock_o           (pll_lock_q),
@@ -254,19 +234,6 @@ module mgb_loop_datapath
           mac_shift = 6'd16;
           mac_c = power_i_q;
         end
-        StepSignal: begin
-          mac_valid = 1'b1;
-          mac_a = average_q;
-          mac_b = average_q;
-          mac_shift = 6'd16;
-        end
-        StepNoise: begin
-          mac_valid = 1'b1;
-          mac_a = average_q;
-          mac_b = -average_q;
-          mac_shift = 6'd16;
-          mac_c = power_average;
-        end
         StepLock: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.lock_fraction});
@@ -279,6 +246,12 @@ module mgb_loop_datapath
           mac_b = gain_operand(phase_error);
           mac_shift = profile_i.pll_proportional.shift;
           mac_c = filter_q.velocity;
+        end
+        StepEnvelopeGain: begin
+          mac_valid = 1'b1;
+          mac_a = average_q;
+          mac_b = operand_t'(EnvelopeGain);
+          mac_shift = 6'd24;
         end
         StepIntegral: begin
           mac_valid = 1'b1;
@@ -306,6 +279,20 @@ module mgb_loop_datapath
           mac_a = magnitude_difference;
           mac_b = operand_t'(recip_seed);
           mac_shift = 6'd15;
+        end
+        StepSignal: begin
+          mac_valid = 1'b1;
+          mac_a = envelope_gain_q;
+          mac_b = envelope_gain_q;
+          mac_shift = 6'd15;
+          mac_c = -twice_power;
+        end
+        StepNoise: begin
+          mac_valid = 1'b1;
+          mac_a = envelope_gain_q;
+          mac_b = -envelope_gain_q;
+          mac_shift = 6'd15;
+          mac_c = twice_power <<< 1;
         end
         StepAidLow: begin
           mac_valid = 1'b1;
@@ -383,6 +370,7 @@ module mgb_loop_datapath
       .mac_result_i          (mac_result),
       .prompt_i_o            (scaled_prompt_i),
       .prompt_q_o            (scaled_prompt_q),
+      .envelope_o            (envelope),
       .phase_error_o         (phase_error),
       .frequency_error_o     (frequency_error),
       .code_error_o          (code_error),
@@ -398,21 +386,25 @@ module mgb_loop_datapath
   always_ff @(posedge clk_i) begin
     if (active) begin
       unique case (step_i)
-        6'd9: power_i_q <= mac_result;
-        6'd26: carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
-        6'd27: begin
-          integral_q <= mac_result;
-          carrier_change_q <= (CarrierRateWidth + 1)'($signed(
-              carrier_rate_q
-          )) - (CarrierRateWidth + 1)'($signed(
-              filter_q.carrier_reference
-          ));
+        StepPowerI + MacLatency: power_i_q <= mac_result;
+        StepCarrier + MacLatency: carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
+        StepCarrierChange: begin
+          carrier_change_q <= (CarrierRateWidth + 1)'($signed(carrier_rate_q)) -
+              (CarrierRateWidth + 1)'($signed(filter_q.carrier_reference));
         end
-        6'd28: acceleration_q <= mac_result;
-        6'd37: velocity_q <= mac_result;
-        6'd41: base_q <= mac_result;
+        StepAcceleration + MacLatency: acceleration_q <= mac_result;
+        StepIntegral + MacLatency: integral_q <= mac_result;
+        StepVelocity + MacLatency: velocity_q <= mac_result;
+        StepBase + MacLatency: base_q <= mac_result;
         default: ;
       endcase
+    end
+  end
+
+  // The envelope gain leaves the MAC in the step the carrier change is formed
+  always_ff @(posedge clk_i) begin
+    if (active && step_i == StepEnvelopeGain + MacLatency) begin
+      envelope_gain_q <= operand_t'(mac_result);
     end
   end
 
@@ -526,11 +518,22 @@ module mgb_loop_datapath
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd11 |-> mac_out_valid && mac_tag == 8'(StepCross));
+                   active && step_i == StepCross + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepCross));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd40 |-> mac_out_valid && mac_tag == 8'(StepCode));
+                   active && step_i == StepCarrierChange |->
+                   mac_out_valid && mac_tag == 8'(StepEnvelopeGain));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd41 |-> mac_out_valid && mac_tag == 8'(StepBase));
+                   active && step_i == StepSignal + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepSignal));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepNoise + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepNoise));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepCommand |-> mac_out_valid && mac_tag == 8'(StepCode));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepBase + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepBase));
 `endif
 
 endmodule

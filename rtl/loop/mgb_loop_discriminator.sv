@@ -9,9 +9,10 @@ module mgb_loop_discriminator
   import mgb_loop_pkg::*;
 #(
     localparam int unsigned OperandWidth = 25,
-    localparam int unsigned AccumWidth   = 64,
-    localparam int unsigned AngleWidth   = 16,
-    localparam int unsigned ShiftWidth   = 6
+    localparam int unsigned AccumWidth = 64,
+    localparam int unsigned AngleWidth = 16,
+    localparam int unsigned ShiftWidth = 6,
+    localparam int unsigned MagnitudeWidth = 27
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +33,7 @@ module mgb_loop_discriminator
     // Scaled prompt
     output logic signed [PromptWidth-1:0] prompt_i_o,
     output logic signed [PromptWidth-1:0] prompt_q_o,
+    output logic [MagnitudeWidth-1:0] envelope_o,
 
     // Discriminators and the normalization operands
     output logic signed [AngleWidth-1:0] phase_error_o,
@@ -46,7 +48,6 @@ module mgb_loop_discriminator
 );
 
   localparam int unsigned CordicWidth = 24;
-  localparam int unsigned MagnitudeWidth = 27;
   localparam int unsigned ArgumentWidth = 48;
   localparam int unsigned NormLimit = 22;
 
@@ -54,16 +55,6 @@ module mgb_loop_discriminator
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [AccumWidth-1:0] accum_t;
   typedef logic [7:0] tag_t;
-
-  // Steps
-  localparam logic [StepWidth-1:0] StepScale = 6'd1;
-  localparam logic [StepWidth-1:0] StepCordicEarly = 6'd2;
-  localparam logic [StepWidth-1:0] StepCordicLate = 6'd3;
-  localparam logic [StepWidth-1:0] StepCordicPrompt = 6'd4;
-  localparam logic [StepWidth-1:0] StepCordicFrequency = 6'd15;
-  localparam logic [StepWidth-1:0] StepNormalize = 6'd13;
-  localparam logic [StepWidth-1:0] StepShift = 6'd14;
-  localparam logic [StepWidth-1:0] StepRecip = 6'd21;
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
@@ -243,31 +234,36 @@ module mgb_loop_discriminator
   always_ff @(posedge clk_i) begin
     if (active) begin
       unique case (step_i)
-        6'd11:   cross_q <= mac_result_i;
-        6'd12:   dot_q <= mac_result_i;
-        6'd19:   early_magnitude_q <= cordic_magnitude;
-        6'd20: begin
+        StepCross + MacLatency: cross_q <= mac_result_i;
+        StepDot + MacLatency: dot_q <= mac_result_i;
+        StepCordicEarly + CordicLatency: early_magnitude_q <= cordic_magnitude;
+        StepCordicLate + CordicLatency: begin
           magnitude_sum_q <= (MagnitudeWidth + 1)'(early_magnitude_q) +
               (MagnitudeWidth + 1)'(cordic_magnitude);
           magnitude_difference_q <= operand_t'((MagnitudeWidth + 1)'(early_magnitude_q) -
                                                (MagnitudeWidth + 1)'(cordic_magnitude));
         end
-        6'd21:   phase_error_q <= prompt_zero_q ? '0 : cordic_angle;
-        6'd24: begin
+        StepCordicPrompt + CordicLatency: phase_error_q <= prompt_zero_q ? '0 : cordic_angle;
+        StepRecip + RecipLatency: begin
           recip_zero_q <= recip_zero;
           recip_position_q <= recip_position;
           recip_mantissa_q <= recip_mantissa;
           recip_seed_q <= recip_seed;
         end
-        6'd29:   newton_q <= mac_result_i;
-        6'd30:   quotient_q <= mac_result_i;
-        6'd32:   frequency_error_q <= (frequency_zero_q || !measured_i) ? '0 : cordic_angle;
-        6'd35:   code_error_q <= recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
+        StepNewton + MacLatency: newton_q <= mac_result_i;
+        StepQuotient + MacLatency: quotient_q <= mac_result_i;
+        StepCordicFrequency + CordicLatency: begin
+          frequency_error_q <= (frequency_zero_q || !measured_i) ? '0 : cordic_angle;
+        end
+        StepDiscriminator + MacLatency: begin
+          code_error_q <= recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
+        end
         default: ;
       endcase
     end
   end
 
+  assign envelope_o = cordic_magnitude;
   assign phase_error_o = phase_error_q;
   assign frequency_error_o = frequency_error_q;
   assign code_error_o = code_error_q;
@@ -284,13 +280,14 @@ module mgb_loop_discriminator
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd21 |-> cordic_out_valid &&
+                   active && step_i == StepCordicPrompt + CordicLatency |-> cordic_out_valid &&
                    cordic_tag == 8'(StepCordicPrompt));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd32 |-> cordic_out_valid &&
+                   active && step_i == StepCordicFrequency + CordicLatency |-> cordic_out_valid &&
                    cordic_tag == 8'(StepCordicFrequency));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd24 |-> recip_out_valid && recip_tag == 8'(StepRecip));
+                   active && step_i == StepRecip + RecipLatency |->
+                   recip_out_valid && recip_tag == 8'(StepRecip));
   assert property (@(posedge clk_i) disable iff (!rst_ni) active && step_i == StepShift |-> $signed(
       dot_q >>> norm_shift_q
   ) >= -(64'sd1 <<< 22) && $signed(

@@ -10,15 +10,104 @@ package mgb_loop_pkg;
   localparam int unsigned StateWords = 4;
   localparam int unsigned StateWordWidth = 256;
 
-  // Dump program steps (cycles after the accept)
+  // Unit latencies
+  localparam logic [StepWidth-1:0] CordicLatency = 6'd17;
+  localparam logic [StepWidth-1:0] MacLatency = 6'd4;
+  localparam logic [StepWidth-1:0] RecipLatency = 6'd3;
+  localparam logic [StepWidth-1:0] LogLatency = 6'd6;
+
+  // Dump program, in cycles after the accept. Each unit operation is named at its issue step,
+  // and its result is picked up at the issue step plus the unit latency.
+
+  // State reads, data in the next cycle
   localparam logic [StepWidth-1:0] StepReadTrack = 6'd1;
   localparam logic [StepWidth-1:0] StepReadFilter = 6'd2;
   localparam logic [StepWidth-1:0] StepReadPower = 6'd3;
   localparam logic [StepWidth-1:0] StepReadHistogram = 6'd4;
+
+  // Taps and CORDIC
+  localparam logic [StepWidth-1:0] StepScale = 6'd1;
+  localparam logic [StepWidth-1:0] StepCordicEarly = 6'd2;
+  localparam logic [StepWidth-1:0] StepCordicLate = 6'd3;
+  localparam logic [StepWidth-1:0] StepCordicPrompt = 6'd4;
+  localparam logic [StepWidth-1:0] StepNormalize = 6'd13;
+  localparam logic [StepWidth-1:0] StepShift = 6'd14;
+  localparam logic [StepWidth-1:0] StepCordicFrequency = 6'd15;
+  localparam logic [StepWidth-1:0] StepRecip = 6'd21;
+
+  // MAC issue
+  localparam logic [StepWidth-1:0] StepCross1 = 6'd3;
+  localparam logic [StepWidth-1:0] StepDot1 = 6'd4;
+  localparam logic [StepWidth-1:0] StepPowerI = 6'd5;
+  localparam logic [StepWidth-1:0] StepCross = 6'd7;
+  localparam logic [StepWidth-1:0] StepDot = 6'd8;
+  localparam logic [StepWidth-1:0] StepPower = 6'd9;
+  localparam logic [StepWidth-1:0] StepDifference = 6'd10;
+  localparam logic [StepWidth-1:0] StepLock = 6'd17;
+  localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
+  localparam logic [StepWidth-1:0] StepEnvelopeGain = 6'd23;
+  localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
+  localparam logic [StepWidth-1:0] StepNewton = 6'd25;
+  localparam logic [StepWidth-1:0] StepQuotient = 6'd26;
+  localparam logic [StepWidth-1:0] StepIntegral = 6'd27;
+  localparam logic [StepWidth-1:0] StepAidLow = 6'd28;
+  localparam logic [StepWidth-1:0] StepSignal = 6'd29;
+  localparam logic [StepWidth-1:0] StepNoise = 6'd30;
+  localparam logic [StepWidth-1:0] StepDiscriminator = 6'd31;
+  localparam logic [StepWidth-1:0] StepAidHigh = 6'd32;
+  localparam logic [StepWidth-1:0] StepVelocity = 6'd34;
+  localparam logic [StepWidth-1:0] StepCode = 6'd36;
+  localparam logic [StepWidth-1:0] StepBase = 6'd37;
+
+  // Register steps between unit operations
+  localparam logic [StepWidth-1:0] StepVelocityLow = 6'd4;
+  localparam logic [StepWidth-1:0] StepVelocityHigh = 6'd5;
+  localparam logic [StepWidth-1:0] StepLockPower = 6'd15;
+  localparam logic [StepWidth-1:0] StepLockDifference = 6'd16;
+  localparam logic [StepWidth-1:0] StepWindow = 6'd21;
+  localparam logic [StepWidth-1:0] StepAverage = 6'd22;
+  localparam logic [StepWidth-1:0] StepCarrierChange = 6'd27;
+
+  // Bit synchronization
+  localparam logic [StepWidth-1:0] StepPosition = 6'd6;
+  localparam logic [StepWidth-1:0] StepDecide = 6'd7;
+  localparam logic [StepWidth-1:0] StepBits = 6'd8;
+  localparam logic [StepWidth-1:0] StepRealign = 6'd9;
+
+  // Logarithms, straight from the MAC results
+  localparam logic [StepWidth-1:0] StepLogSignal = StepSignal + MacLatency;
+  localparam logic [StepWidth-1:0] StepLogNoise = StepNoise + MacLatency;
+  localparam logic [StepWidth-1:0] StepSignalLevel = StepLogSignal + LogLatency;
+  localparam logic [StepWidth-1:0] StepNoiseLevel = StepLogNoise + LogLatency;
+
+  // State writes and the command
   localparam logic [StepWidth-1:0] StepWriteHistogram = 6'd38;
   localparam logic [StepWidth-1:0] StepWritePower = 6'd39;
-  localparam logic [StepWidth-1:0] StepWriteTrack = 6'd40;
   localparam logic [StepWidth-1:0] StepCommand = 6'd40;
+  localparam logic [StepWidth-1:0] StepWriteTrack = 6'd41;
+  localparam logic [StepWidth-1:0] StepDumpEmit = 6'd41;
+  localparam logic [StepWidth-1:0] StepDumpLast = 6'd42;
+
+  // Other items
+  localparam logic [StepWidth-1:0] StepPassEmit = 6'd2;
+  localparam logic [StepWidth-1:0] StepPassLast = 6'd3;
+  localparam logic [StepWidth-1:0] StepInitTrack = 6'd1;
+  localparam logic [StepWidth-1:0] StepInitPower = 6'd2;
+  localparam logic [StepWidth-1:0] StepInitHistogram = 6'd3;
+  localparam logic [StepWidth-1:0] StepInitLast = 6'd4;
+
+  // C/N0 constants: sqrt(2) over the CORDIC gain in Q24, and the window bias in 1/256 dB
+  localparam int unsigned EnvelopeGain = 14408027;
+  localparam logic [11:0] WindowBias[8] = '{
+      12'd0,
+      12'd2183,
+      12'd730,
+      12'd315,
+      12'd148,
+      12'd72,
+      12'd35,
+      12'd17
+  };
 
   // State word indices
   localparam logic [1:0] WordFilter = 2'd0;

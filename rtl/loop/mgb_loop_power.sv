@@ -1,16 +1,17 @@
 // Lock detectors and C/N0 window of the loop engine
 //
 // We low-pass the prompt's narrowband difference and power for the PLL lock test, and sum the
-// prompt amplitude and power over a window of full updates for the C/N0 estimate, which goes
-// through the logarithm unit at the window end. The squares, the lock product and the window's
-// signal and noise powers are computed on the shared MAC, which this block feeds with operands
-// and whose results it picks up at fixed steps.
+// prompt envelope and power over a window of regular full updates for the C/N0 estimate, which
+// goes through the logarithm unit at the window end. The squares, the lock product and the
+// window's signal and noise powers are computed on the shared MAC, which this block feeds with
+// operands and whose results it picks up at fixed steps.
 module mgb_loop_power
   import mgb_pkg::*;
   import mgb_loop_pkg::*;
 #(
-    localparam int unsigned OperandWidth = 25,
-    localparam int unsigned AccumWidth   = 64
+    localparam int unsigned OperandWidth  = 25,
+    localparam int unsigned AccumWidth    = 64,
+    localparam int unsigned EnvelopeWidth = 27
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
@@ -18,17 +19,17 @@ module mgb_loop_power
     input logic [StepWidth-1:0] step_i,
 
     // Dump, profile and stored state
-    input logic signed          [PromptWidth-1:0] prompt_i,
-    input logic                                   short_i,
-    input logic                                   measured_i,
-    input loop_profile_fields_t                   profile_i,
-    input loop_power_t                            power_i,
-    input logic                                   code_lock_i,
+    input logic                 [EnvelopeWidth-1:0] envelope_i,
+    input logic                                     short_i,
+    input logic                                     regular_i,
+    input loop_profile_fields_t                     profile_i,
+    input loop_power_t                              power_i,
+    input logic                                     code_lock_i,
 
     // MAC operands and results
     input  logic signed [  AccumWidth-1:0] mac_result_i,
     output logic signed [OperandWidth-1:0] average_o,
-    output logic signed [  AccumWidth-1:0] power_average_o,
+    output logic signed [  AccumWidth-1:0] twice_power_o,
     output logic signed [            31:0] filtered_power_o,
     output logic signed [            31:0] filtered_difference_o,
 
@@ -47,52 +48,27 @@ module mgb_loop_power
 
   typedef logic [7:0] tag_t;
 
-  // Steps
-  localparam logic [StepWidth-1:0] StepAmplitude = 6'd2;
-  localparam logic [StepWidth-1:0] StepWindow = 6'd5;
-  localparam logic [StepWidth-1:0] StepAverage = 6'd6;
-  localparam logic [StepWidth-1:0] StepPowerResult = 6'd13;
-  localparam logic [StepWidth-1:0] StepDifferenceResult = 6'd14;
-  localparam logic [StepWidth-1:0] StepSignalResult = 6'd15;
-  localparam logic [StepWidth-1:0] StepLockFilter = 6'd16;
-  localparam logic [StepWidth-1:0] StepNoiseResult = 6'd19;
-  localparam logic [StepWidth-1:0] StepLockResult = 6'd21;
-  localparam logic [StepWidth-1:0] StepLogSignal = 6'd16;
-  localparam logic [StepWidth-1:0] StepLogNoise = 6'd20;
-  localparam logic [StepWidth-1:0] StepSignalLevel = 6'd22;
-  localparam logic [StepWidth-1:0] StepNoiseLevel = 6'd26;
-  localparam logic [StepWidth-1:0] StepClamp = 6'd27;
-  localparam logic [StepWidth-1:0] StepCodeLock = 6'd28;
-
   // Window sums
   logic restart;
-  logic [PromptWidth-1:0] amplitude;
   logic [SumWidth-1:0] amplitude_sum_q;
   logic [CountWidth-1:0] count_q;
   logic window_end_q;
   logic signed [OperandWidth-1:0] average_q;
   logic [PowerSumWidth-1:0] power_sum_q;
+  logic [PowerSumWidth:0] twice_power_q;
 
-  assign restart   = !measured_i;
-  assign amplitude = prompt_i[PromptWidth-1] ? PromptWidth'(-prompt_i) : PromptWidth'(prompt_i);
+  assign restart = !regular_i;
 
-  // The magnitude is taken early to keep one adder per stage
-  logic [PromptWidth-1:0] amplitude_q;
-
-  always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepAmplitude) begin
-      amplitude_q <= amplitude;
-    end
-  end
-
+  // The envelope comes straight from the CORDIC's output register
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepWindow) begin
-      amplitude_sum_q <= (restart ? '0 : power_i.amplitude_sum) + SumWidth'(amplitude_q);
+      amplitude_sum_q <= (restart ? '0 : power_i.amplitude_sum) + SumWidth'(envelope_i);
       count_q <= (restart ? '0 : power_i.count) + 1'b1;
     end
     if (run_i && step_i == StepAverage) begin
-      window_end_q <= count_q == (CountWidth'(1) << profile_i.cn0_window);
+      window_end_q <= !short_i && regular_i && count_q == (CountWidth'(1) << profile_i.cn0_window);
       average_q <= OperandWidth'(amplitude_sum_q >> profile_i.cn0_window);
+      twice_power_q <= {power_sum_q, 1'b0} >> profile_i.cn0_window;
     end
   end
 
@@ -105,15 +81,15 @@ module mgb_loop_power
   logic signed [31:0] filtered_difference_q;
 
   always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepPowerResult) begin
+    if (run_i && step_i == StepPower + MacLatency) begin
       power_q <= mac_result_i;
     end
-    if (run_i && step_i == StepDifferenceResult) begin
+    if (run_i && step_i == StepDifference + MacLatency) begin
       difference_q <= mac_result_i;
       power_change_q <= 33'($signed(power_q[31:0])) - 33'($signed(power_i.filtered_power));
       power_sum_q <= (restart ? '0 : power_i.power_sum) + PowerSumWidth'(power_q[31:0]);
     end
-    if (run_i && step_i == StepSignalResult) begin
+    if (run_i && step_i == StepLockPower) begin
       filtered_power_q <= power_i.filtered_power + 32'(power_change_q >>> profile_i.lock_shift);
       difference_change_q <= 33'($signed(
           difference_q[31:0]
@@ -121,34 +97,27 @@ module mgb_loop_power
           power_i.filtered_difference
       ));
     end
-    if (run_i && step_i == StepLockFilter) begin
+    if (run_i && step_i == StepLockDifference) begin
       filtered_difference_q <= power_i.filtered_difference +
           32'(difference_change_q >>> profile_i.lock_shift);
     end
   end
 
   assign average_o = average_q;
-  assign power_average_o = AccumWidth'(power_sum_q) >> profile_i.cn0_window;
+  assign twice_power_o = AccumWidth'(twice_power_q);
   assign filtered_power_o = filtered_power_q;
   assign filtered_difference_o = filtered_difference_q;
 
-  // Signal and noise powers, clamped to one for the logarithm
-  logic signed [AccumWidth-1:0] signal_q;
-  logic signed [AccumWidth-1:0] noise_q;
+  // PLL lock
   logic pll_lock_q;
 
   always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepSignalResult) begin
-      signal_q <= mac_result_i;
-    end
-    if (run_i && step_i == StepNoiseResult) begin
-      noise_q <= mac_result_i;
-    end
-    if (run_i && step_i == StepLockResult) begin
+    if (run_i && step_i == StepLock + MacLatency) begin
       pll_lock_q <= !mac_result_i[AccumWidth-1];
     end
   end
 
+  // Signal and noise powers go to the logarithm as they leave the MAC, clamped to one
   logic log_valid;
   logic [ArgumentWidth-1:0] log_value;
   logic log_out_valid;
@@ -156,17 +125,8 @@ module mgb_loop_power
   logic [LevelWidth-1:0] log_level;
   tag_t log_tag;
 
-  always_comb begin
-    log_valid = 1'b0;
-    log_value = '0;
-    if (run_i && step_i == StepLogSignal) begin
-      log_valid = 1'b1;
-      log_value = (signal_q <= 0) ? ArgumentWidth'(1) : ArgumentWidth'(signal_q);
-    end else if (run_i && step_i == StepLogNoise) begin
-      log_valid = 1'b1;
-      log_value = (noise_q <= 0) ? ArgumentWidth'(1) : ArgumentWidth'(noise_q);
-    end
-  end
+  assign log_valid = run_i && (step_i == StepLogSignal || step_i == StepLogNoise);
+  assign log_value = (mac_result_i <= 0) ? ArgumentWidth'(1) : ArgumentWidth'(mac_result_i);
 
   mgb_loop_log #(
       .tag_t(tag_t)
@@ -183,47 +143,55 @@ module mgb_loop_power
   );
 
   // C/N0 and code lock
-  logic signed [LevelWidth:0] signal_level_q;
+  logic signed [LevelWidth+1:0] offset_q;
+  logic signed [LevelWidth+1:0] signal_level_q;
   logic signed [LevelWidth+1:0] cn0_raw_q;
-  logic [LevelWidth-1:0] cn0_q;
-  logic code_lock_q;
-  logic signed [LevelWidth+1:0] lock_level;
+  logic [LevelWidth-1:0] cn0_clamped;
+  logic code_lock;
+  logic [LevelWidth+1:0] lock_level;
   logic signed [LevelWidth+1:0] unlock_level;
 
   assign lock_level   = (LevelWidth + 2)'({profile_i.cn0_threshold, 8'd0});
-  assign unlock_level = lock_level - (LevelWidth + 2)'({profile_i.cn0_hysteresis, 8'd0});
+  assign unlock_level = $signed(lock_level) - (LevelWidth + 2)'({profile_i.cn0_hysteresis, 8'd0});
+
+  always_comb begin
+    if (cn0_raw_q < 0) begin
+      cn0_clamped = '0;
+    end else if (cn0_raw_q > (LevelWidth + 2)'({LevelWidth{1'b1}})) begin
+      cn0_clamped = '1;
+    end else begin
+      cn0_clamped = LevelWidth'(cn0_raw_q);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
+    if (run_i && step_i == StepAverage) begin
+      offset_q <= (LevelWidth + 2)'($signed(profile_i.time_offset)) -
+          (LevelWidth + 2)'(WindowBias[profile_i.cn0_window]);
+    end
     if (run_i && step_i == StepSignalLevel) begin
-      signal_level_q <= $signed({1'b0, log_level}) + $signed(profile_i.time_offset);
+      signal_level_q <= (LevelWidth + 2)'({1'b0, log_level}) + offset_q;
     end
     if (run_i && step_i == StepNoiseLevel) begin
-      cn0_raw_q <= (LevelWidth + 2)'(signal_level_q) - (LevelWidth + 2)'({1'b0, log_level});
+      cn0_raw_q <= signal_level_q - (LevelWidth + 2)'({1'b0, log_level});
     end
-    if (run_i && step_i == StepClamp) begin
-      if (cn0_raw_q < 0) begin
-        cn0_q <= '0;
-      end else if (cn0_raw_q > (LevelWidth + 2)'({LevelWidth{1'b1}})) begin
-        cn0_q <= '1;
-      end else begin
-        cn0_q <= LevelWidth'(cn0_raw_q);
-      end
-    end
-    if (run_i && step_i == StepCodeLock) begin
-      if ($signed({2'b00, cn0_q}) >= lock_level) begin
-        code_lock_q <= 1'b1;
-      end else if ($signed({2'b00, cn0_q}) < unlock_level) begin
-        code_lock_q <= 1'b0;
-      end else begin
-        code_lock_q <= code_lock_i;
-      end
+  end
+
+  // The clamp and the code lock test feed the track word write directly
+  always_comb begin
+    if ((LevelWidth + 2)'(cn0_clamped) >= lock_level) begin
+      code_lock = 1'b1;
+    end else if ($signed((LevelWidth + 2)'(cn0_clamped)) < unlock_level) begin
+      code_lock = 1'b0;
+    end else begin
+      code_lock = code_lock_i;
     end
   end
 
   assign pll_lock_o = pll_lock_q;
   assign window_end_o = window_end_q;
-  assign cn0_o = cn0_q;
-  assign code_lock_o = code_lock_q;
+  assign cn0_o = cn0_clamped;
+  assign code_lock_o = code_lock;
 
   // New state word
   always_comb begin
@@ -235,16 +203,15 @@ module mgb_loop_power
     end else begin
       power_o.filtered_power = filtered_power_q;
       power_o.filtered_difference = filtered_difference_q;
-      power_o.amplitude_sum = window_end_q ? '0 : amplitude_sum_q;
-      power_o.power_sum = window_end_q ? '0 : power_sum_q;
-      power_o.count = window_end_q ? '0 : count_q;
+      power_o.amplitude_sum = (restart || window_end_q) ? '0 : amplitude_sum_q;
+      power_o.power_sum = (restart || window_end_q) ? '0 : power_sum_q;
+      power_o.count = (restart || window_end_q) ? '0 : count_q;
     end
   end
 
   logic unused;
   assign unused = ^{log_out_valid, log_zero, log_tag, profile_i, power_q[AccumWidth-1:32],
-                    difference_q[AccumWidth-1:32], signal_q[AccumWidth-1:ArgumentWidth],
-                    noise_q[AccumWidth-1:ArgumentWidth]};
+                    difference_q[AccumWidth-1:32]};
 
 `ifndef SYNTHESIS
   // Assertions
@@ -257,7 +224,7 @@ module mgb_loop_power
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepAverage |-> count_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_i && step_i == StepDifferenceResult |->
+                   run_i && step_i == StepDifference + MacLatency |->
                    power_q >= 0 && power_q < (64'sd1 <<< 31));
 `endif
 
