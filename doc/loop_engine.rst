@@ -167,14 +167,20 @@ bandwidth by well under 1% for ``Bn T`` up to 0.02.
 Period index and continuity
 ---------------------------
 
-The state keeps the period index of the last dump and a valid bit for it.
-For a dump with period index ``pi``, ``d = (pi - last) mod 2^16``. The dump
-is continuous when the stored index is valid and ``d = int_periods``.
-Every hardware-loop dump, full or short, then stores its own ``pi`` and
-sets the valid bit. The per-dump counters (bit position, C/N0 window)
-follow continuity, not a count of dumps. With hardware loops the
-correlator makes a dump at every boundary, invalid ones included, so
-continuity fails only after a loop-init.
+The state keeps the period index of the last dump and a valid bit for it,
+and the length ``E`` in code periods that the channel's next integration
+will have. ``E`` follows the command of the last dump: the command's
+``int_count`` when it has ``has_command = 1`` and ``align = 1``, and
+``int_periods`` otherwise (see `Commands`_). For a dump with period index
+``pi``, ``d = (pi - last) mod 2^16`` is the length of its integration.
+The dump is continuous when the stored index is valid and ``d = E``, and
+a continuous dump is *short* when ``d < int_periods``. Every
+hardware-loop dump, full or short path, then stores its own ``pi``, sets
+the valid bit and stores the ``E`` of its own command. The per-dump
+counters (bit position, C/N0 window) follow continuity, not a count of
+dumps. With hardware loops the correlator makes a dump at every boundary,
+invalid ones included, and applies every command with ``has_command = 1``,
+so continuity fails only after a loop-init.
 
 Short path
 ----------
@@ -305,13 +311,29 @@ Bit synchronization and data bits
 
 Bit synchronization is on when the profile's ``bit_period`` ``Nb`` is 2
 to 20 and ``int_periods`` ``N`` is at most ``Nb``. Otherwise the bit
-fields of the state stay zero. ``N`` should divide ``Nb``.
+fields of the state stay zero. ``N`` must divide ``Nb`` for data bits to
+be reported for every bit.
+
+We find the bit edge from sign changes of the prompt between one-period
+integrations, the usual histogram method, whatever ``N`` is. A channel
+with ``N > 1`` therefore runs one-period integrations while it searches:
+from the PLL lock until sync, every command sets the next integration to
+one code period. Once the edge is found, the command of the declaring
+dump moves the channel's boundaries onto the bit edges, and from there
+on it integrates ``N`` periods that start and end on bit edges.
 
 **Bit position.** The state holds the bit position ``pos`` (0 to
 ``Nb - 1``) of the last dump's boundary. A continuous dump gets
-``pos' = pos + N``, minus ``Nb`` if that reaches ``Nb``. A dump that is
+``pos' = pos + d``, minus ``Nb`` if that reaches ``Nb``. A dump that is
 not continuous gets ``pos' = 0`` and clears the histogram, the sync flag,
 the bit edge and the data-bit fields.
+
+**Search.** A full update searches when bit synchronization is on,
+``N > 1``, the PLL lock flag it computes is set and it does not declare
+sync and the channel is not in sync. Its command has ``align = 1`` and
+``int_count = 1``, so the channel's next integration is one code period
+long. When the PLL lock flag is clear, or after a short path, the command
+has ``align = 0`` and the channel returns to ``N``-period integrations.
 
 **Histogram.** Twenty 4-bit bins count sign changes of the prompt I
 between consecutive integrations. A continuous full update, with the
@@ -322,7 +344,39 @@ that bin reaches ``sync_threshold`` ``H``, sync is declared with the bit
 edge at ``pos`` if every other bin holds at most ``H / 2`` (that is
 ``2 * bin <= H``). Otherwise every bin is cleared and counting starts
 again. The bins are cleared when sync is declared. ``H`` must be 1 to 15
-in a profile that turns bit synchronization on.
+in a profile that turns bit synchronization on. While the channel
+searches, every boundary moves by one period, so every position is seen.
+Before the first search integration the boundaries only sit on multiples
+of ``N``, and a sign change counted there can come from an edge up to
+``N / 2`` periods away. The rule that the other bins stay at or below
+``H / 2`` is what rejects such a bin.
+
+**Realignment.** The command of the dump that declares sync has
+``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
+``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
+block the command applies in, the channel's next boundary falls
+``int_count`` periods later, and every ``N`` periods after that, so a
+boundary falls on every bit edge. This assumes a code period of at least
+one block, so that no epoch falls between the dump's boundary and that
+block. For example, with ``Nb = 20`` and ``N = 4``, the declaring dump is
+a one-period integration that starts on the edge, so ``pos' = edge + 1``,
+``delta = 19`` and ``int_count = 3``. The next dump ends 4 periods after
+the edge and the ones after it end on ``edge + 8``, ``edge + 12`` and so
+on.
+
+**Gains of short integrations.** The filter gains assume an integration
+of ``N`` periods. The proportional gains ``K1`` and ``C1`` and the FLL
+gain ``KF`` act per cycle of phase, per chip or per cycle of phase
+advance and need no change, but the integrator gains act per update.
+A short dump (continuous with ``d < N``) therefore applies ``K2`` and
+``C2`` with their shift increased by ``s`` and ``K3`` with its shift
+increased by ``2 s``, each limited to 63, where ``s`` is
+``floor(log2(floor(3 N / 2)))``: 1 for ``N = 2``, 2 for 3 to 5, 3 for 6
+to 10 and 4 for 11 to 20. For the lengths that divide a 20-period bit
+this divides the integrator gains by exactly ``N`` (2 and 4) or by
+``N / 1.25`` (5, 10 and 20), so while one-period integrations run the
+second-order loop keeps its natural frequency within 12% and its damping
+within 11% of the design.
 
 **Data bits.** Before sync the bit sum, the bad mark, the data bit, the
 bit-valid flag and the bit count are all zero. Once in sync, every full
@@ -332,16 +386,6 @@ bit bad. The dump that declares sync is the first of a new bit, so its own
 complete: the data bit is the sign bit of the sum (1 for a negative sum),
 the bit-valid flag is the inverse of the bad mark, the 8-bit bit count
 increments, and the sum and the bad mark restart.
-
-**Realignment.** The command of the dump that declares sync has
-``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
-``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
-block the command applies in, the channel's next boundary then falls on a
-bit edge. This assumes a code period of at least one block, so that no
-epoch falls between the dump's boundary and that block. With ``N`` dividing
-``Nb`` the histogram sees only boundary positions and ``int_count`` equals
-``N``, so the realignment restarts the count at the edge without moving
-it.
 
 Commands
 --------
@@ -358,8 +402,9 @@ generation       the dump's header generation
 has_command      1 after a full update, 0 after the short path
 carrier_rate     ``F`` (0 when ``has_command = 0``)
 code_rate        ``R`` (0 when ``has_command = 0``)
-align            1 on the dump that declares bit sync, else 0
-int_count        as in `Bit synchronization and data bits`_ when ``align = 1``, else 0
+align            1 on a search dump and on the dump that declares bit sync, else 0
+int_count        1 on a search dump, as in `Bit synchronization and data bits`_ on the
+                 declaring dump, else 0
 ===============  ==========================================================
 
 The correlator applies the rates from the first block after the dump's
@@ -404,6 +449,7 @@ Word  Bits      Field
 1     87:80     bit count
 1     119:88    bit sum
 1     135:120   ``CN0``
+1     143:136   ``E``, length of the next integration
 2     31:0      ``FD``
 2     63:32     ``FP``
 2     95:64     ``ASUM``
