@@ -93,7 +93,7 @@ module tb_loop;
     int periods,
     input real offsets[5],
     output int taps[10],
-    int noise
+    input int noise
   );
   import "DPI-C" function void plant_periods(
     chandle handle,

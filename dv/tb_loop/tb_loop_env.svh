@@ -318,6 +318,12 @@
     int command_count[Channels];
 
     function void note_command(mgb_loop_cmd_t got);
+      int c;
+      c = int'(got.channel);
+      if (got.generation == chans[c].generation) begin
+        chans[c].next_length = (got.has_command && got.align) ? int'(got.int_count) :
+            chans[c].int_periods;
+      end
       last_command[got.channel] = got;
       command_count[got.channel]++;
     endfunction
@@ -352,6 +358,7 @@
       bit hw_loop;
       int profile;
       int int_periods;
+      int next_length;
       logic [GenerationWidth-1:0] generation;
       logic [CarrierRateWidth-1:0] carrier_rate;
       logic [CodeRateWidth-1:0] code_rate;
@@ -374,6 +381,7 @@
         chans[c].hw_loop = 1'b0;
         chans[c].profile = 0;
         chans[c].int_periods = 1;
+        chans[c].next_length = 0;
         chans[c].generation = GenerationWidth'(rnd());
         chans[c].carrier_rate = '0;
         chans[c].code_rate = '0;
@@ -401,6 +409,7 @@
       it = base_item(c);
       it.kind = LoopItemInit;
       chans[c].initialized = 1'b1;
+      chans[c].next_length = chans[c].int_periods;
       return it;
     endfunction
 
@@ -408,11 +417,16 @@
       return {32'(q), 32'(i)};
     endfunction
 
+    // the correlator runs the length that the channel's last current command set
+    function int integration_length(int c);
+      return chans[c].next_length > 0 ? chans[c].next_length : chans[c].int_periods;
+    endfunction
+
     function mgb_loop_item_t dump_item(int c, logic [7:0] flags, int taps[10]);
       mgb_loop_item_t it;
       it = base_item(c);
-      chans[c].period_index += PeriodIndexWidth'(chans[c].int_periods);
-      chans[c].sample_index += longint'(chans[c].int_periods) * period_samples;
+      chans[c].period_index += PeriodIndexWidth'(integration_length(c));
+      chans[c].sample_index += longint'(integration_length(c)) * period_samples;
       it.rec.ring = RingDump;
       it.rec.record.header.rec_type = RecDump;
       it.rec.record.header.flags = flags;
@@ -492,6 +506,15 @@
       real offsets[5];
       foreach (offsets[k]) offsets[k] = tap_offsets[k];
       plant_integrate(chans[c].plant, offsets, t, int'(noise));
+      return t;
+    endfunction
+
+    // the next integration of a plant in period mode, as long as the correlator would run it
+    function taps_t plant_period_taps(int c);
+      taps_t t;
+      real offsets[5];
+      foreach (offsets[k]) offsets[k] = tap_offsets[k];
+      plant_integrate_periods(chans[c].plant, integration_length(c), offsets, t, 1);
       return t;
     endfunction
 

@@ -535,6 +535,136 @@
       end
     endtask
 
+    // Bit sync and realignment for every integration length that divides a 20-period bit, with
+    // the bit edges at a random offset from the first boundary. A channel with N > 1 must search
+    // on one-period integrations once the PLL locks, and after sync every dump must end on a
+    // multiple of N periods from a bit edge, every bit must be reported, valid, and equal to the
+    // transmitted one (or all of them inverted, the Costas ambiguity).
+    task automatic test_realign();
+      int lengths[6] = '{1, 2, 4, 5, 10, 20};
+      foreach (lengths[k]) realign_run(52 + k, lengths[k], int'(rnd() % 20));
+    endtask
+
+    task automatic realign_run(int c, int n, int offset);
+      loop_setting_t g;
+      int channels[$];
+      logic [63:0] status;
+      int searches;
+      int after_sync;
+      int bits_seen;
+      int last_count;
+      int dumps_since_bit;
+      int polarity;
+      int phase;
+      bit synced;
+      channels.push_back(c);
+      g = tracking_setting();
+      g.t = 0.001 * n;
+      g.pll_bn = (n >= 10) ? 100.0 / n : 15.0;
+      g.dll_bn = (n >= 10) ? 0.5 : 1.0;
+      load_profile(3, make_profile(g));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[c].profile = 3;
+      chans[c].int_periods = n;
+      make_plant(c, -1500.0 + 500.0 * n, 2.0, 0.05, 45.0);
+      plant_periods(chans[c].plant, period_samples, 20, offset);
+      push(init_item(c));
+      searches = 0;
+      after_sync = 0;
+      bits_seen = 0;
+      last_count = 0;
+      dumps_since_bit = 0;
+      polarity = -1;
+      synced = 1'b0;
+      for (int k = 0; k < 3000 && bits_seen < 12; k++) begin
+        closed_period_step(c);
+        phase = plant_edge_phase(chans[c].plant);
+        push(meas_item(c));
+        drain();
+        status = last_status[c];
+        if (!synced && last_command[c].align && last_command[c].int_count == 1 && n > 1) searches++;
+        if (synced) begin
+          after_sync++;
+          dumps_since_bit++;
+          if (phase % n != 0) begin
+            fail($sformatf("N = %0d, dump %0d: boundary %0d periods after a bit edge", n, k,
+                           phase));
+          end
+          if (int'(status[31:24]) != last_count) begin
+            if (phase != 0) fail($sformatf("N = %0d: bit reported off the edge", n));
+            if (bits_seen > 0 && dumps_since_bit != 20 / n) begin
+              fail($sformatf("N = %0d: a bit after %0d dumps, expected %0d", n, dumps_since_bit,
+                             20 / n));
+            end
+            if (!status[20]) fail($sformatf("N = %0d: bit %0d not valid", n, bits_seen));
+            if (polarity < 0) polarity = int'(status[19]) ^ plant_last_bit(chans[c].plant);
+            if ((int'(status[19]) ^ plant_last_bit(chans[c].plant)) != polarity) begin
+              fail($sformatf("N = %0d: bit %0d is %0d, the satellite sent %0d", n, bits_seen,
+                             status[19], plant_last_bit(chans[c].plant) ^ polarity));
+            end
+            bits_seen++;
+            dumps_since_bit = 0;
+            last_count = int'(status[31:24]);
+          end
+        end else if (status[18]) begin
+          synced = 1'b1;
+          last_count = int'(status[31:24]);
+          $display("  N = %0d, bit edge %0d periods after the first boundary: sync after %0d dumps, %0d of them search dumps",
+                   n, offset, k + 1, searches);
+        end
+      end
+      if (!synced) fail($sformatf("N = %0d: no bit sync", n));
+      if (n > 1 && searches == 0) fail($sformatf("N = %0d: no one-period search", n));
+      if (bits_seen < 12) fail($sformatf("N = %0d: %0d bits after sync", n, bits_seen));
+    endtask
+
+    // one closed-loop dump of a plant in period mode
+    task automatic closed_period_step(int c);
+      int count;
+      count = command_count[c];
+      push(dump_item(c, 8'h00, plant_period_taps(c)));
+      while (command_count[c] == count) @(posedge clk);
+      if (last_command[c].has_command) begin
+        chans[c].carrier_rate = last_command[c].carrier_rate;
+        chans[c].code_rate = last_command[c].code_rate;
+        plant_nco(chans[c].plant, last_command[c].carrier_rate, last_command[c].code_rate, 2);
+      end
+    endtask
+
+    // A dump whose period index does not follow the last one clears the bit position, the
+    // histogram, sync, the edge and the data-bit fields, and sync must then start again.
+    task automatic test_discontinuity();
+      int channels[$] = '{47};
+      mgb_loop_cmd_t got;
+      logic [63:0] status;
+      load_tuned_profiles();
+      load_profile(6, bit_profile(4, 2));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[47].profile = 6;
+      push(init_item(47));
+      for (int k = 0; k < 11; k++) begin
+        dump_and_wait(47, 8'h00, prompt_taps(early_sign(k) * 100_000, 0), got);
+      end
+      read_status(47, status);
+      check_bits(47, "before the gap", status, 2, 1, 1'b0, 1'b1);
+      // one sign change at position 3 counts in the histogram before the gap
+      dump_and_wait(47, 8'h00, prompt_taps(-100_000, 0), got);
+      chans[47].period_index += PeriodIndexWidth'(5);
+      dump_and_wait(47, 8'h00, prompt_taps(-100_000, 0), got);
+      read_status(47, status);
+      if (status[18] || status[44:40] != 0 || status[36:32] != 0 || status[31:24] != 0 ||
+          status[19] || status[20]) begin
+        fail($sformatf("after the gap: sync %0d edge %0d position %0d bits %0d data %0d valid %0d",
+                       status[18], status[44:40], status[36:32], status[31:24], status[19],
+                       status[20]));
+      end
+      // with the histogram cleared, one more change is not enough for H = 2
+      dump_and_wait(47, 8'h00, prompt_taps(100_000, 0), got);
+      read_status(47, status);
+      if (status[18]) fail("sync from a histogram bin that the gap should have cleared");
+      if (status[36:32] != 1) fail($sformatf("position %0d one dump after the gap", status[36:32]));
+    endtask
+
     // software loops by host commands, then a switch to hardware loops from the current rates
     task automatic test_mode_switch();
       bit locked;
@@ -694,15 +824,24 @@
         end
       end
 
-      // Nb = N = 2: every dump is a whole bit, so the declaring dump (the second sign change,
-      // dump 2) completes its bit alone and its prompt decides the data bit
+      // Nb = N = 2: the lock flag is set by the first update, so the channel searches on
+      // one-period integrations (align 1, int_count 1). The sign changes at the boundaries of
+      // dumps 0 and 2 fill bin 0, dump 3 declares sync with the edge at 0 and, being one period
+      // past the edge, realigns with int_count 1. Dump 4 ends on the edge and completes the
+      // first bit from the prompts of dumps 3 and 4, and from there every dump is a whole bit.
       push(init_item(45));
-      for (int k = 0; k < 3; k++) begin
-        dump_and_wait(45, 8'h00, prompt_taps((k % 2 == 0) ? -60_000 : 60_000, 0), got);
-        check_align(45, k, got, k == 2, 2);
+      for (int k = 0; k < 4; k++) begin
+        dump_and_wait(45, 8'h00, prompt_taps((k == 1 || k == 2) ? 60_000 : -60_000, 0), got);
+        check_align(45, k, got, 1'b1, 1);
       end
+      dump_and_wait(45, 8'h00, prompt_taps(-10_000, 0), got);
+      check_align(45, 4, got, 1'b0, 0);
       read_status(45, status);
-      check_bits(45, "after the declaring dump", status, 0, 1, 1'b1, 1'b1);
+      check_bits(45, "after the bit of dumps 3 and 4", status, 0, 1, 1'b1, 1'b1);
+      dump_and_wait(45, 8'h00, prompt_taps(20_000, 0), got);
+      check_align(45, 5, got, 1'b0, 0);
+      read_status(45, status);
+      check_bits(45, "after a two-period bit", status, 0, 2, 1'b0, 1'b1);
     endtask
 
     // Before sync the bad mark stays zero, so short paths during the histogram count leave the
@@ -843,7 +982,7 @@
 
     // ---------------------------------------------------------------- test list
 
-    localparam int NumDirected = 18;
+    localparam int NumDirected = 20;
     localparam int RandomTest = 99;
     string test_names[NumDirected] = '{
         "init_dump",
@@ -863,7 +1002,9 @@
         "bad_before_sync",
         "fll_normalize",
         "profile_writes",
-        "cn0_phase"
+        "cn0_phase",
+        "realign",
+        "discontinuity"
     };
     string only_test = "";
 
@@ -887,6 +1028,8 @@
         15: test_fll_normalize();
         16: test_profile_writes();
         17: test_cn0_phase();
+        18: test_realign();
+        19: test_discontinuity();
         default: test_random(seed_value);
       endcase
     endtask

@@ -25,6 +25,7 @@ module mgb_loop_bitsync
     input logic signed [  PromptWidth-1:0] prompt_i,
     input logic signed [  PromptWidth-1:0] stored_prompt_i,
     input logic        [IntCountWidth-1:0] int_periods_i,
+    input logic        [IntCountWidth-1:0] advance_i,
     input logic        [PositionWidth-1:0] bit_period_i,
     input logic        [     BinWidth-1:0] threshold_i,
 
@@ -50,7 +51,8 @@ module mgb_loop_bitsync
     output logic signed [     SumWidth-1:0] sum_o,
     output logic        [Bins*BinWidth-1:0] histogram_o,
     output logic                            align_o,
-    output logic        [IntCountWidth-1:0] int_count_o
+    output logic        [IntCountWidth-1:0] int_count_o,
+    output logic                            search_o
 );
 
   localparam int unsigned RemainderSteps = 5;
@@ -70,7 +72,8 @@ module mgb_loop_bitsync
 
   assign enabled = (bit_period_i >= PositionWidth'(2)) && (bit_period_i <= PositionWidth'(Bins)) &&
       (int_periods_i <= IntCountWidth'(bit_period_i));
-  assign position_sum = (IntCountWidth + 1)'(position_i) + (IntCountWidth + 1)'(int_periods_i);
+  assign position_sum = (IntCountWidth + 1)'(position_i) + (IntCountWidth + 1)'(advance_i);
+  assign search_o = enabled && int_periods_i > IntCountWidth'(1);
   assign keep = enabled && continuous_i;
   assign count_enable = keep && !short_i && prompt_valid_i && pll_lock_i && !sync_i;
   assign change = prompt_i[PromptWidth-1] != stored_prompt_i[PromptWidth-1];

@@ -85,18 +85,65 @@ module mgb_loop_datapath
     end
   end
 
-  // Continuity
+  // Continuity, against the length the last command set
   logic [15:0] period_step;
   logic continuous_q;
   logic measured_q;
+  logic regular_q;
+  logic short_length_q;
 
   assign period_step = period_index_i - track_q.last_period;
 
   always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepReadFilter + 6'd1)) begin
-      continuous_q <= track_q.period_valid && (period_step == 16'(int_periods_i));
-      measured_q <= track_q.period_valid && (period_step == 16'(int_periods_i)) &&
+    if (active && step_is(step_i, StepContinuity)) begin
+      continuous_q <= track_q.period_valid && (period_step == 16'(track_q.next_length));
+      measured_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
           track_q.prompt_valid;
+      regular_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length == int_periods_i);
+      short_length_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length < int_periods_i);
+    end
+  end
+
+  // Integrator gain shifts of a short integration, divided by the power of two nearest N
+  localparam int unsigned MaxShift = 63;
+
+  logic [IntCountWidth:0] length_scale;
+  logic [ ShiftWidth-1:0] length_shift;
+  logic [ ShiftWidth-1:0] integral_shift_q;
+  logic [ ShiftWidth-1:0] acceleration_shift_q;
+  logic [ ShiftWidth-1:0] base_shift_q;
+
+  assign length_scale = (IntCountWidth + 1)'(int_periods_i) + (IntCountWidth + 1)'(int_periods_i >> 1);
+
+  always_comb begin
+    length_shift = '0;
+    for (int i = 1; i <= IntCountWidth; i++) begin
+      if (length_scale[i]) begin
+        length_shift = ShiftWidth'(i);
+      end
+    end
+  end
+
+  function automatic logic [ShiftWidth-1:0] add_shift(input logic [ShiftWidth-1:0] shift,
+                                                      input logic [ShiftWidth:0] extra);
+    logic [ShiftWidth+1:0] total;
+    total = (ShiftWidth + 2)'(shift) + (ShiftWidth + 2)'(extra);
+    return (total > (ShiftWidth + 2)'(MaxShift)) ? ShiftWidth'(MaxShift) : ShiftWidth'(total);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepShortGains)) begin
+      integral_shift_q <= add_shift(
+          profile_i.pll_integral.shift, short_length_q ? (ShiftWidth + 1)'(length_shift) : '0
+      );
+      acceleration_shift_q <= add_shift(
+          profile_i.pll_acceleration.shift, short_length_q ? {length_shift, 1'b0} : '0
+      );
+      base_shift_q <= add_shift(
+          profile_i.dll_integral.shift, short_length_q ? (ShiftWidth + 1)'(length_shift) : '0
+      );
     end
   end
 
@@ -167,7 +214,7 @@ module mgb_loop_datapath
       .step_i               (step_i),
       .envelope_i           (envelope),
       .short_i              (short_i),
-      .regular_i            (continuous_q),
+      .regular_i            (regular_q),
       .profile_i            (profile_i),
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
@@ -257,14 +304,14 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
           mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_integral.shift;
+          mac_shift = integral_shift_q;
           mac_c = velocity_acceleration_q;
         end
         StepAcceleration: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.pll_acceleration.mantissa});
           mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_acceleration.shift;
+          mac_shift = acceleration_shift_q;
           mac_c = filter_q.acceleration;
         end
         StepNewton: begin
@@ -332,7 +379,7 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.dll_integral.mantissa});
           mac_b = gain_operand(code_error);
-          mac_shift = profile_i.dll_integral.shift;
+          mac_shift = base_shift_q;
           mac_c = filter_q.code_base;
         end
         default: ;
@@ -420,6 +467,7 @@ module mgb_loop_datapath
   logic [Bins*BinWidth-1:0] counts;
   logic align;
   logic [IntCountWidth-1:0] align_count;
+  logic search_enabled;
 
   mgb_loop_bitsync u_bitsync (
       .clk_i          (clk_i),
@@ -433,6 +481,7 @@ module mgb_loop_datapath
       .prompt_i       (scaled_prompt_i),
       .stored_prompt_i(track_q.prompt_i),
       .int_periods_i  (int_periods_i),
+      .advance_i      (track_q.next_length),
       .bit_period_i   (profile_i.bit_period),
       .threshold_i    (profile_i.sync_threshold),
       .position_i     (track_q.bit_position),
@@ -454,8 +503,18 @@ module mgb_loop_datapath
       .sum_o          (bit_sum),
       .histogram_o    (counts),
       .align_o        (align),
-      .int_count_o    (align_count)
+      .int_count_o    (align_count),
+      .search_o       (search_enabled)
   );
+
+  // A locked channel searches the bit edge on one-period integrations until sync
+  logic search;
+  logic command_align;
+  logic [IntCountWidth-1:0] command_count;
+
+  assign search = search_enabled && pll_lock_q && !bit_sync;
+  assign command_align = align || search;
+  assign command_count = align ? align_count : search ? IntCountWidth'(1) : '0;
 
   // New state words
   loop_filter_t filter_next;
@@ -473,6 +532,7 @@ module mgb_loop_datapath
     track_next = track_q;
     track_next.last_period = period_index_i;
     track_next.period_valid = 1'b1;
+    track_next.next_length = (!short_i && command_align) ? command_count : int_periods_i;
     track_next.bit_position = bit_position;
     track_next.bit_edge = bit_edge;
     track_next.bit_sync = bit_sync;
@@ -508,8 +568,8 @@ module mgb_loop_datapath
   assign carrier_rate_o = short_i ? '0 : carrier_rate_q;
   // The code rate leaves the MAC in the step the command is loaded
   assign code_rate_o = short_i ? '0 : mac_result[RateFraction+:CodeRateWidth];
-  assign align_o = !short_i && align;
-  assign int_count_o = short_i ? '0 : align_count;
+  assign align_o = !short_i && command_align;
+  assign int_count_o = short_i ? '0 : command_count;
 
   logic unused;
   assign unused = ^{mac_out_valid, mac_tag, quotient[AccumWidth-1:OperandWidth],

@@ -60,6 +60,8 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepBase = 6'd37;
 
   // Register steps between unit operations
+  localparam logic [StepWidth-1:0] StepContinuity = 6'd3;
+  localparam logic [StepWidth-1:0] StepShortGains = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityLow = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityHigh = 6'd5;
   localparam logic [StepWidth-1:0] StepLockPower = 6'd15;
@@ -126,23 +128,24 @@ package mgb_loop_pkg;
 
   // Word 1: tracking status
   typedef struct packed {
-    logic [119:0]                  reserved;
-    logic [LevelWidth-1:0]         cn0;
-    logic signed [31:0]            bit_sum;
-    logic [7:0]                    bit_count;
-    logic                          bit_bad;
-    logic                          bit_valid;
-    logic                          data_bit;
-    logic                          code_lock;
-    logic                          pll_lock;
-    logic                          bit_sync;
-    logic [PositionWidth-1:0]      bit_edge;
-    logic [PositionWidth-1:0]      bit_position;
-    logic                          period_valid;
-    logic [15:0]                   last_period;
-    logic                          prompt_valid;
-    logic signed [PromptWidth-1:0] prompt_q;
-    logic signed [PromptWidth-1:0] prompt_i;
+    logic [111:0]                      reserved;
+    logic [mgb_pkg::IntCountWidth-1:0] next_length;
+    logic [LevelWidth-1:0]             cn0;
+    logic signed [31:0]                bit_sum;
+    logic [7:0]                        bit_count;
+    logic                              bit_bad;
+    logic                              bit_valid;
+    logic                              data_bit;
+    logic                              code_lock;
+    logic                              pll_lock;
+    logic                              bit_sync;
+    logic [PositionWidth-1:0]          bit_edge;
+    logic [PositionWidth-1:0]          bit_position;
+    logic                              period_valid;
+    logic [15:0]                       last_period;
+    logic                              prompt_valid;
+    logic signed [PromptWidth-1:0]     prompt_q;
+    logic signed [PromptWidth-1:0]     prompt_i;
   } loop_track_t;
 
   // Word 2: lock filters and C/N0 window
