@@ -24,6 +24,8 @@
 #         32-code search runs. Every search is compared with the NumPy model.
 # cn0-study  Bias and spread of the loop engine's C/N0 estimate after one
 #         window, by NumPy on the specified arithmetic (CN0_ARGS adds options).
+# pull-in-study  Pull-in of the FLL-assisted PLL from acquisition-grade
+#         starts with data bits, in floating point (PULL_IN_ARGS adds options).
 # jitter  The top-level jitter test at full length, outside CI (ten minutes
 #         or more): PLL and DLL thermal-noise jitter at 45 dB-Hz against
 #         theory, with the statistical error of each estimate.
@@ -62,7 +64,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-study clean
+.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-study pull-in-study clean
 
 all: lint test elab
 
@@ -136,6 +138,9 @@ jitter:
 
 cn0-study:
 	python3 dv/tb_loop/cn0_study.py --seed $(SEED) $(CN0_ARGS)
+
+pull-in-study:
+	python3 dv/tb_loop/pull_in_study.py --seed $(SEED) $(PULL_IN_ARGS)
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

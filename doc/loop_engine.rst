@@ -72,30 +72,53 @@ between -0x4000 and +0x4000. When ``iP = qP = 0`` the angle is replaced
 by 0. A positive ``eP`` means the replica carrier phase lags the signal.
 
 **Frequency (FLL cross-dot).** The state holds the prompt of the last full
-update ``(iO, qO)`` and a valid bit. With the new prompt:
+update ``(iO, qO)`` and a valid bit, and the sums ``SC`` and ``SD`` of the
+cross and dot products of the FLL window so far with their pair count
+``J``. With the new prompt:
 
-* ``X1 = MAC(iO, qP, 0, 0)``, ``CROSS = MAC(-qO, iP, 0, X1)``
-* ``X2 = MAC(iO, iP, 0, 0)``, ``DOT = MAC(qO, qP, 0, X2)``
+* ``X1 = MAC(iO, qP, 0, SC)``, ``CROSS = MAC(-qO, iP, 0, X1)``
+* ``X2 = MAC(iO, iP, 0, SD)``, ``DOT = MAC(qO, qP, 0, X2)``
 
-so ``CROSS = iO qP - qO iP`` and ``DOT = iO iP + qO qP``. Both are scaled
-by one common shift. A negative value is replaced by its one's complement
-(``-1 - v``), the two results are ORed, ``n`` is the bit length of that
-(0 for zero), and ``k = max(0, n - 22)``. The CORDIC gets
-``x = DOT >>> k``, ``y = CROSS >>> k`` and ``four_quadrant`` equal to
-the profile's ``fll_wide`` bit, both within -2^22 to 2^22 - 1.
-Its angle is ``eF``, the phase advance over one integration. With
-``fll_wide`` clear it is folded into half a cycle, so that a data-bit
-change between the two prompts does not matter, and the pull-in range is a
-quarter cycle per integration (250 Hz at 1 ms). With ``fll_wide`` set the
-angle covers the whole cycle and the pull-in range doubles (500 Hz at
-1 ms), but a data-bit change between the two prompts gives an error of half
-a cycle. The wide setting is meant for pull-in from an acquisition
-estimate, whose error can reach half a 500 Hz bin, and the folded one for
-tracking. ``eF`` is replaced by 0 when ``CROSS = DOT = 0``, and it is also 0
-(not measured) unless the stored prompt is valid and the period index
-advanced by exactly ``int_periods`` since the last dump (see `Period
-index and continuity`_). The frequency gain ``KF`` is per cycle of
-``eF``, so the integration time drops out of the FLL term.
+so ``CROSS = SC + iO qP - qO iP`` and ``DOT = SD + iO iP + qO qP``. An
+update is *measured* when the stored prompt is valid and the dump is
+continuous (see `Period index and continuity`_). A measured update adds
+its pair to the window, ``J' = J + 1``. When ``J'`` reaches the window
+``M = 2^fll_window`` the window ends: the angle of ``(DOT, CROSS)`` is
+``eF`` and ``SC``, ``SD`` and ``J`` restart from zero. Otherwise ``eF = 0``
+and ``SC' = CROSS``, ``SD' = DOT``. An update that is not measured, and
+every short path, sets ``eF = 0`` and clears ``SC``, ``SD`` and ``J``.
+
+For the angle, ``CROSS`` and ``DOT`` are scaled by one common shift. A
+negative value is replaced by its one's complement (``-1 - v``), the two
+results are ORed, ``n`` is the bit length of that (0 for zero), and
+``k = max(0, n - 22)``. The CORDIC gets ``x = DOT >>> k``,
+``y = CROSS >>> k`` and ``four_quadrant`` equal to the profile's
+``fll_wide`` bit, both within -2^22 to 2^22 - 1. ``eF`` is replaced by 0
+when ``CROSS = DOT = 0``. It is the mean phase advance from one
+integration to the next over the window, in units of 2^-16 cycle.
+
+A data-bit change between the two prompts of a pair turns that pair's
+product around. With ``fll_wide`` clear the angle is folded into half a
+cycle, so that this does not matter, and the pull-in range is a quarter
+cycle per integration (250 Hz at 1 ms). Near that edge the noise folds the
+angle over and the FLL stalls. With ``fll_wide`` set the angle covers the
+whole cycle (500 Hz at 1 ms). A single pair then gives an error of half a
+cycle at a bit change, but in a window of several pairs the turned-around
+product only shortens the sum and leaves its angle alone, as long as
+fewer than half of the window's pairs hold a bit change. With
+``M N < Nb`` a window holds at most one. The wide setting with a window of
+8 or 16 pairs is meant for pull-in from an acquisition estimate, whose
+error can reach half a 500 Hz bin.
+
+The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
+drops out of the FLL term, and it is applied once per window with its
+shift reduced by ``fll_window`` (``KF.s`` must be at least
+``fll_window``), so that the FLL's bandwidth does not depend on ``M``.
+With the profile's ``fll_gate`` bit set, the FLL term is dropped
+(``eF`` is not applied, though it is still reported) when the PLL lock
+flag computed by the same update is set. The FLL then pulls the carrier
+in, the PLL takes over at lock and its tracking sees neither the FLL's
+noise nor its bit changes, and the FLL comes back when the lock is lost.
 
 **Early minus late.** ``ME`` and ``ML`` are the CORDIC magnitudes of
 ``(iE, qE)`` and ``(iL, qL)`` (``four_quadrant = 0``, the angle is unused).
@@ -140,7 +163,7 @@ VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of i
 FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
 T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
 ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
-VEL'    ``MAC(KF.m, eF << 8, KF.s, T1)``                                new VEL
+VEL'    ``MAC(KF.m, eG << 8, KF.s - fll_window, T1)``                  new VEL
 F       ``FNEW[47:16]``                                                 new carrier rate
 DF      ``F - FREF`` (33 bits, signed)                                  carrier change
 AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
@@ -151,7 +174,8 @@ R       ``RNEW[47:16]``                                                 new code
 ======  ==============================================================  ====================
 
 ``DF[7:0]`` enters the MAC as an unsigned value, and ``DF >>> 8`` as a
-signed 25-bit value. ``A`` is the aiding ratio (``A.m`` 24 bits unsigned,
+signed 25-bit value. ``eG`` is ``eF``, or 0 when ``fll_gate`` is set and
+the new PLL lock flag is set. ``A`` is the aiding ratio (``A.m`` 24 bits unsigned,
 ``A.s`` from 8 to 63). The rates ``F`` and ``R`` are taken modulo 2^32.
 
 So the carrier loop is a PLL with proportional gain ``K1``, an integrator
@@ -455,6 +479,9 @@ Word  Bits      Field
 2     95:64     ``ASUM``
 2     135:96    ``PSUM``
 2     143:136   ``COUNT``
+2     193:144   ``SC``, FLL cross sum (signed)
+2     243:194   ``SD``, FLL dot sum (signed)
+2     248:244   ``J``, FLL pair count
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
 ====  ========  =======================================================
 
@@ -472,8 +499,8 @@ Bits     Field
 =======  ================================================================
 31:16    ``eP``, Costas phase error, 2^-16 cycle
 47:32    ``D``, early-minus-late error, 2^-14
-63:48    ``eF``, FLL phase advance per integration, 2^-16 cycle (0 when
-         not measured)
+63:48    ``eF``, FLL phase advance per integration over the window, 2^-16
+         cycle (0 except at a window end)
 =======  ================================================================
 
 All three are zero after the short path and for software-loop channels.
@@ -521,6 +548,8 @@ Word  Bits    Field            Meaning
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
 4     24      fll_wide         FLL angle over the whole cycle (pull-in)
+4     25      fll_gate         FLL only while the PLL lock flag is clear
+4     28:26   fll_window       log2 of the FLL window in pairs, 0 to 4
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB
@@ -579,10 +608,36 @@ Word   Value
 
 **Example, pull-in.** The same profile with FLL assistance of
 ``Bf = 10`` Hz: ``KF = 40``, ``V = 4194.3``, ``s = 5``, ``m = 524``, so
-word 1 becomes 0x160C0000. A 200 Hz error gives ``eF`` near 0.2 cycle on
-the first continuous update and moves ``VEL`` by about 8 Hz per update.
-Software switches a channel from this profile to the tracking one with a
-commit.
+word 1 becomes 0x160C0000. For pull-in from an acquisition estimate the
+angle is taken over the whole cycle on a window of 8 pairs, and the FLL is
+gated by the PLL lock flag (``fll_wide = 1``, ``fll_gate = 1``,
+``fll_window = 3``), so word 4 becomes 0x0F9A58A0. A 200 Hz error gives
+``eF`` near 0.2 cycle at the end of each window and moves ``VEL`` by
+about 64 Hz each time. Software switches a channel from this profile to
+the tracking one with a commit.
+
+**Pull-in.** The acquisition hands over a carrier within half a bin
+(250 Hz) and a code phase within half a lag (a quarter chip) of the truth. ``make pull-in-study`` runs
+the loops on such starts in floating point (200 trials for each start of
+-250, -240, -150, +150, +240 and +250 Hz, code errors up to a quarter
+chip, data bits at random edges, 40 dB-Hz, 1 ms integrations, lock
+filter shift 4 and lock fraction 38). It compares the folded and the wide
+FLL on single pairs with the windowed and gated one of the example. With a
+15 Hz second-order PLL and the example's FLL, every trial reached a PLL
+lock that lasted, 95% of them within 410 ms and all within 890 ms. With
+an 18 Hz third-order PLL, 95% locked within 780 ms and all within
+1,570 ms. In every trial the loop held the carrier within 25 Hz after a
+switch to the tracking profile (no FLL) 100 ms after the lock. The folded
+FLL stalls at the edge of its range (at +-250 Hz, 9% of third-order
+trials never lock, and about half of the others lose the carrier after the
+switch, having locked on a false frequency), and the wide FLL on single
+pairs is kicked by every bit change and holds a lock in only 20 to 30% of
+trials.
+
+So with data bits at 40 dB-Hz, a channel started within half a bin and
+half a lag on the example's pull-in profile reaches PLL lock within 1 s
+with the second-order PLL and within 2 s with the third-order one, and it
+keeps the lock after a switch to the tracking profile.
 
 Reset
 -----
