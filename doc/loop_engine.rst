@@ -72,30 +72,53 @@ between -0x4000 and +0x4000. When ``iP = qP = 0`` the angle is replaced
 by 0. A positive ``eP`` means the replica carrier phase lags the signal.
 
 **Frequency (FLL cross-dot).** The state holds the prompt of the last full
-update ``(iO, qO)`` and a valid bit. With the new prompt:
+update ``(iO, qO)`` and a valid bit, and the sums ``SC`` and ``SD`` of the
+cross and dot products of the FLL window so far with their pair count
+``J``. With the new prompt:
 
-* ``X1 = MAC(iO, qP, 0, 0)``, ``CROSS = MAC(-qO, iP, 0, X1)``
-* ``X2 = MAC(iO, iP, 0, 0)``, ``DOT = MAC(qO, qP, 0, X2)``
+* ``X1 = MAC(iO, qP, 0, SC)``, ``CROSS = MAC(-qO, iP, 0, X1)``
+* ``X2 = MAC(iO, iP, 0, SD)``, ``DOT = MAC(qO, qP, 0, X2)``
 
-so ``CROSS = iO qP - qO iP`` and ``DOT = iO iP + qO qP``. Both are scaled
-by one common shift. A negative value is replaced by its one's complement
-(``-1 - v``), the two results are ORed, ``n`` is the bit length of that
-(0 for zero), and ``k = max(0, n - 22)``. The CORDIC gets
-``x = DOT >>> k``, ``y = CROSS >>> k`` and ``four_quadrant`` equal to
-the profile's ``fll_wide`` bit, both within -2^22 to 2^22 - 1.
-Its angle is ``eF``, the phase advance over one integration. With
-``fll_wide`` clear it is folded into half a cycle, so that a data-bit
-change between the two prompts does not matter, and the pull-in range is a
-quarter cycle per integration (250 Hz at 1 ms). With ``fll_wide`` set the
-angle covers the whole cycle and the pull-in range doubles (500 Hz at
-1 ms), but a data-bit change between the two prompts gives an error of half
-a cycle. The wide setting is meant for pull-in from an acquisition
-estimate, whose error can reach half a 500 Hz bin, and the folded one for
-tracking. ``eF`` is replaced by 0 when ``CROSS = DOT = 0``, and it is also 0
-(not measured) unless the stored prompt is valid and the period index
-advanced by exactly ``int_periods`` since the last dump (see `Period
-index and continuity`_). The frequency gain ``KF`` is per cycle of
-``eF``, so the integration time drops out of the FLL term.
+so ``CROSS = SC + iO qP - qO iP`` and ``DOT = SD + iO iP + qO qP``. An
+update is *measured* when the stored prompt is valid and the dump is
+continuous (see `Period index and continuity`_). A measured update adds
+its pair to the window, ``J' = J + 1``. When ``J'`` reaches the window
+``M = 2^fll_window`` the window ends: the angle of ``(DOT, CROSS)`` is
+``eF`` and ``SC``, ``SD`` and ``J`` restart from zero. Otherwise ``eF = 0``
+and ``SC' = CROSS``, ``SD' = DOT``. An update that is not measured, and
+every short path, sets ``eF = 0`` and clears ``SC``, ``SD`` and ``J``.
+
+For the angle, ``CROSS`` and ``DOT`` are scaled by one common shift. A
+negative value is replaced by its one's complement (``-1 - v``), the two
+results are ORed, ``n`` is the bit length of that (0 for zero), and
+``k = max(0, n - 22)``. The CORDIC gets ``x = DOT >>> k``,
+``y = CROSS >>> k`` and ``four_quadrant`` equal to the profile's
+``fll_wide`` bit, both within -2^22 to 2^22 - 1. ``eF`` is replaced by 0
+when ``CROSS = DOT = 0``. It is the mean phase advance from one
+integration to the next over the window, in units of 2^-16 cycle.
+
+A data-bit change between the two prompts of a pair turns that pair's
+product around. With ``fll_wide`` clear the angle is folded into half a
+cycle, so that this does not matter, and the pull-in range is a quarter
+cycle per integration (250 Hz at 1 ms). Near that edge the noise folds the
+angle over and the FLL stalls. With ``fll_wide`` set the angle covers the
+whole cycle (500 Hz at 1 ms). A single pair then gives an error of half a
+cycle at a bit change, but in a window of several pairs the turned-around
+product only shortens the sum and leaves its angle alone, as long as
+fewer than half of the window's pairs hold a bit change. With
+``M N < Nb`` a window holds at most one. The wide setting with a window of
+8 or 16 pairs is meant for pull-in from an acquisition estimate, whose
+error can reach half a 500 Hz bin.
+
+The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
+drops out of the FLL term, and it is applied once per window with its
+shift reduced by ``fll_window`` (``KF.s`` must be at least
+``fll_window``), so that the FLL's bandwidth does not depend on ``M``.
+With the profile's ``fll_gate`` bit set, the FLL term is dropped
+(``eF`` is not applied, though it is still reported) when the PLL lock
+flag computed by the same update is set. The FLL then pulls the carrier
+in, the PLL takes over at lock and its tracking sees neither the FLL's
+noise nor its bit changes, and the FLL comes back when the lock is lost.
 
 **Early minus late.** ``ME`` and ``ML`` are the CORDIC magnitudes of
 ``(iE, qE)`` and ``(iL, qL)`` (``four_quadrant = 0``, the angle is unused).
@@ -140,7 +163,7 @@ VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of i
 FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
 T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
 ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
-VEL'    ``MAC(KF.m, eF << 8, KF.s, T1)``                                new VEL
+VEL'    ``MAC(KF.m, eG << 8, KF.s - fll_window, T1)``                  new VEL
 F       ``FNEW[47:16]``                                                 new carrier rate
 DF      ``F - FREF`` (33 bits, signed)                                  carrier change
 AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
@@ -151,7 +174,8 @@ R       ``RNEW[47:16]``                                                 new code
 ======  ==============================================================  ====================
 
 ``DF[7:0]`` enters the MAC as an unsigned value, and ``DF >>> 8`` as a
-signed 25-bit value. ``A`` is the aiding ratio (``A.m`` 24 bits unsigned,
+signed 25-bit value. ``eG`` is ``eF``, or 0 when ``fll_gate`` is set and
+the new PLL lock flag is set. ``A`` is the aiding ratio (``A.m`` 24 bits unsigned,
 ``A.s`` from 8 to 63). The rates ``F`` and ``R`` are taken modulo 2^32.
 
 So the carrier loop is a PLL with proportional gain ``K1``, an integrator
@@ -167,14 +191,20 @@ bandwidth by well under 1% for ``Bn T`` up to 0.02.
 Period index and continuity
 ---------------------------
 
-The state keeps the period index of the last dump and a valid bit for it.
-For a dump with period index ``pi``, ``d = (pi - last) mod 2^16``. The dump
-is continuous when the stored index is valid and ``d = int_periods``.
-Every hardware-loop dump, full or short, then stores its own ``pi`` and
-sets the valid bit. The per-dump counters (bit position, C/N0 window)
-follow continuity, not a count of dumps. With hardware loops the
-correlator makes a dump at every boundary, invalid ones included, so
-continuity fails only after a loop-init.
+The state keeps the period index of the last dump and a valid bit for it,
+and the length ``E`` in code periods that the channel's next integration
+will have. ``E`` follows the command of the last dump: the command's
+``int_count`` when it has ``has_command = 1`` and ``align = 1``, and
+``int_periods`` otherwise (see `Commands`_). For a dump with period index
+``pi``, ``d = (pi - last) mod 2^16`` is the length of its integration.
+The dump is continuous when the stored index is valid and ``d = E``, and
+a continuous dump is *short* when ``d < int_periods``. Every
+hardware-loop dump, full or short path, then stores its own ``pi``, sets
+the valid bit and stores the ``E`` of its own command. The per-dump
+counters (bit position, C/N0 window) follow continuity, not a count of
+dumps. With hardware loops the correlator makes a dump at every boundary,
+invalid ones included, and applies every command with ``has_command = 1``,
+so continuity fails only after a loop-init.
 
 Short path
 ----------
@@ -219,40 +249,115 @@ holds otherwise.
 C/N0 estimate
 -------------
 
-We use the signal-to-noise-variance estimator over a window of
-``2^cn0_window`` full updates. A full update that is not continuous or
-follows a short path starts a new window with itself. Otherwise it adds
-to the window:
+We estimate C/N0 from the prompt's envelope over a window of
+``W = 2^w`` full updates, ``w`` being the profile's ``cn0_window`` (1 to
+7). The envelope is the CORDIC magnitude ``MP`` of ``(iP, qP)`` that the
+Costas discriminator computes anyway. It does not depend on the residual
+carrier phase, so phase wander (for example the steps of the three-level
+carrier table at low Doppler, or dynamics) is not taken for noise, and it
+does not depend on the data bit either.
 
-* ``ASUM' = ASUM + |iP|`` (32 bits unsigned)
+A full update is *regular* when it is continuous and its integration is
+``int_periods`` long (see `Period index and continuity`_). A regular full
+update adds to the window:
+
+* ``ASUM' = ASUM + MP`` (32 bits unsigned)
 * ``PSUM' = PSUM + NBP`` (40 bits unsigned)
 * ``COUNT' = COUNT + 1``
 
-When ``COUNT'`` reaches ``2^cn0_window`` the window closes. With
-``A = ASUM' >> cn0_window`` and ``P = PSUM' >> cn0_window``:
+A short path, or a full update that is not regular, empties the window
+(sums and count to zero) and adds nothing. So a window only holds
+integrations of the channel's full length, and ``t_offset`` must be
+``-10 log10 T`` for ``T`` equal to ``int_periods`` code periods.
 
-* ``PS = MAC(A, A, 16, 0)``, the signal power
-* ``PN = MAC(A, -A, 16, P)``, the noise power
-* ``CN0 = clamp(L(max(PS, 1)) - L(max(PN, 1)) + t_offset, 0, 65535)``
+When ``COUNT'`` reaches ``W`` the window closes:
 
-where ``L`` is the logarithm unit (1/256 dB) and ``t_offset`` is the
-profile's ``-10 log10 T`` in the same units. ``CN0`` is in units of
-1/256 dB-Hz. The sums and the count then restart from zero and the code
-lock flag is updated. Between windows ``CN0`` keeps its last value, and it
-is 0 after a loop-init.
+* ``A = ASUM' >> w``, the mean envelope with the CORDIC gain
+* ``U = (2 PSUM') >> w``, twice the mean power
+* ``G = MAC(A, 14408027, 24, 0)``, that is ``sqrt(2) A / K`` with the
+  CORDIC gain ``K = 1.6467602``
+* ``PS = MAC(G, G, 15, -U)``, twice the signal power
+* ``PN = MAC(G, -G, 15, 2 U)``, twice the noise power
+* ``CN0 = clamp(L(max(PS, 1)) - L(max(PN, 1)) + t_offset - B[w], 0, 65535)``
+
+where ``L`` is the logarithm unit (1/256 dB), ``t_offset`` is the
+profile's ``-10 log10 T`` in the same units and ``B`` is the table below.
+``CN0`` is in units of 1/256 dB-Hz. The sums and the count then restart
+from zero and the code lock flag is updated. Between windows ``CN0`` keeps
+its last value, and it is 0 after a loop-init.
+
+With the envelope ``M`` and the mean power ``P`` of a window, the
+envelope's spread ``P - M^2`` only holds the noise along the signal, half
+of the noise power. So the noise power is ``2 (P - M^2)`` and the signal
+power is ``P`` less that, which is ``2 M^2 - P``. The noise estimate of a
+window has ``W - 1`` degrees of freedom, and ``B[w]`` takes out the mean
+of its logarithm at high C/N0,
+``B[w] = round(2560 / ln 10 * (ln(W / 2) - psi((W - 1) / 2)))`` with the
+digamma function ``psi``:
+
+====  ====  ====  ====  ====  ====  ====  ====  ====
+w     0     1     2     3     4     5     6     7
+====  ====  ====  ====  ====  ====  ====  ====  ====
+B     0     2183  730   315   148   72    35    17
+====  ====  ====  ====  ====  ====  ====  ====  ====
+
+A window of one update (``w = 0``) has no noise estimate and gives no
+useful ``CN0``.
+
+**Accuracy.** The error of one window's estimate, from ``make
+cn0-study`` (2,000 windows for each entry, prompts with the specified
+arithmetic, bit-aligned integrations and no phase error), as bias and
+standard deviation in dB, for a window of 32 updates:
+
+===========  ============  ============  ============  ============  ============
+``N`` (ms)   30 dB-Hz      35 dB-Hz      40 dB-Hz      45 dB-Hz      50 dB-Hz
+===========  ============  ============  ============  ============  ============
+1            +2.56, 1.39   +0.61, 1.32   +0.13, 1.23   +0.03, 1.17   -0.05, 1.13
+2            +1.13, 1.34   +0.22, 1.26   +0.04, 1.13   +0.02, 1.15   -0.02, 1.12
+4            +0.42, 1.32   +0.13, 1.22   +0.07, 1.14   -0.07, 1.14   -0.03, 1.12
+5            +0.30, 1.31   +0.06, 1.19   -0.04, 1.12   +0.01, 1.16   +0.03, 1.13
+10           +0.16, 1.18   -0.00, 1.12   +0.04, 1.11   +0.00, 1.13   -0.07, 1.10
+20           +0.06, 1.18   +0.01, 1.16   -0.02, 1.14   +0.03, 1.10   -0.04, 1.13
+===========  ============  ============  ============  ============  ============
+
+The spread falls as ``1 / sqrt(W)``: a window of 8 updates gives 2.4 to
+3.0 dB, one of 128 updates 0.55 to 0.7 dB, with the same bias. The bias
+at 30 dB-Hz and short integrations comes from the envelope of a signal
+near the noise, which reads high. A residual phase error of 15 degrees
+rms (``make cn0-study CN0_ARGS="--phase 15"``) moves no entry by more
+than 0.02 dB. Amplitude wander from one integration to the next does
+count as noise: 1% rms (``CN0_ARGS="--amplitude 0.01"``) takes 0.1 to
+0.4 dB off at 45 and 50 dB-Hz up to 5 ms, and 1.5 dB at 50 dB-Hz and
+20 ms.
 
 Bit synchronization and data bits
 ---------------------------------
 
 Bit synchronization is on when the profile's ``bit_period`` ``Nb`` is 2
 to 20 and ``int_periods`` ``N`` is at most ``Nb``. Otherwise the bit
-fields of the state stay zero. ``N`` should divide ``Nb``.
+fields of the state stay zero. ``N`` must divide ``Nb`` for data bits to
+be reported for every bit.
+
+We find the bit edge from sign changes of the prompt between one-period
+integrations, the usual histogram method, whatever ``N`` is. A channel
+with ``N > 1`` therefore runs one-period integrations while it searches:
+from the PLL lock until sync, every command sets the next integration to
+one code period. Once the edge is found, the command of the declaring
+dump moves the channel's boundaries onto the bit edges, and from there
+on it integrates ``N`` periods that start and end on bit edges.
 
 **Bit position.** The state holds the bit position ``pos`` (0 to
 ``Nb - 1``) of the last dump's boundary. A continuous dump gets
-``pos' = pos + N``, minus ``Nb`` if that reaches ``Nb``. A dump that is
+``pos' = pos + d``, minus ``Nb`` if that reaches ``Nb``. A dump that is
 not continuous gets ``pos' = 0`` and clears the histogram, the sync flag,
 the bit edge and the data-bit fields.
+
+**Search.** A full update searches when bit synchronization is on,
+``N > 1``, the PLL lock flag it computes is set and it does not declare
+sync and the channel is not in sync. Its command has ``align = 1`` and
+``int_count = 1``, so the channel's next integration is one code period
+long. When the PLL lock flag is clear, or after a short path, the command
+has ``align = 0`` and the channel returns to ``N``-period integrations.
 
 **Histogram.** Twenty 4-bit bins count sign changes of the prompt I
 between consecutive integrations. A continuous full update, with the
@@ -263,7 +368,39 @@ that bin reaches ``sync_threshold`` ``H``, sync is declared with the bit
 edge at ``pos`` if every other bin holds at most ``H / 2`` (that is
 ``2 * bin <= H``). Otherwise every bin is cleared and counting starts
 again. The bins are cleared when sync is declared. ``H`` must be 1 to 15
-in a profile that turns bit synchronization on.
+in a profile that turns bit synchronization on. While the channel
+searches, every boundary moves by one period, so every position is seen.
+Before the first search integration the boundaries only sit on multiples
+of ``N``, and a sign change counted there can come from an edge up to
+``N / 2`` periods away. The rule that the other bins stay at or below
+``H / 2`` is what rejects such a bin.
+
+**Realignment.** The command of the dump that declares sync has
+``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
+``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
+block the command applies in, the channel's next boundary falls
+``int_count`` periods later, and every ``N`` periods after that, so a
+boundary falls on every bit edge. This assumes a code period of at least
+one block, so that no epoch falls between the dump's boundary and that
+block. For example, with ``Nb = 20`` and ``N = 4``, the declaring dump is
+a one-period integration that starts on the edge, so ``pos' = edge + 1``,
+``delta = 19`` and ``int_count = 3``. The next dump ends 4 periods after
+the edge and the ones after it end on ``edge + 8``, ``edge + 12`` and so
+on.
+
+**Gains of short integrations.** The filter gains assume an integration
+of ``N`` periods. The proportional gains ``K1`` and ``C1`` and the FLL
+gain ``KF`` act per cycle of phase, per chip or per cycle of phase
+advance and need no change, but the integrator gains act per update.
+A short dump (continuous with ``d < N``) therefore applies ``K2`` and
+``C2`` with their shift increased by ``s`` and ``K3`` with its shift
+increased by ``2 s``, each limited to 63, where ``s`` is
+``floor(log2(floor(3 N / 2)))``: 1 for ``N = 2``, 2 for 3 to 5, 3 for 6
+to 10 and 4 for 11 to 20. For the lengths that divide a 20-period bit
+this divides the integrator gains by exactly ``N`` (2 and 4) or by
+``N / 1.25`` (5, 10 and 20), so while one-period integrations run the
+second-order loop keeps its natural frequency within 12% and its damping
+within 11% of the design.
 
 **Data bits.** Before sync the bit sum, the bad mark, the data bit, the
 bit-valid flag and the bit count are all zero. Once in sync, every full
@@ -273,16 +410,6 @@ bit bad. The dump that declares sync is the first of a new bit, so its own
 complete: the data bit is the sign bit of the sum (1 for a negative sum),
 the bit-valid flag is the inverse of the bad mark, the 8-bit bit count
 increments, and the sum and the bad mark restart.
-
-**Realignment.** The command of the dump that declares sync has
-``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
-``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
-block the command applies in, the channel's next boundary then falls on a
-bit edge. This assumes a code period of at least one block, so that no
-epoch falls between the dump's boundary and that block. With ``N`` dividing
-``Nb`` the histogram sees only boundary positions and ``int_count`` equals
-``N``, so the realignment restarts the count at the edge without moving
-it.
 
 Commands
 --------
@@ -299,8 +426,9 @@ generation       the dump's header generation
 has_command      1 after a full update, 0 after the short path
 carrier_rate     ``F`` (0 when ``has_command = 0``)
 code_rate        ``R`` (0 when ``has_command = 0``)
-align            1 on the dump that declares bit sync, else 0
-int_count        as in `Bit synchronization and data bits`_ when ``align = 1``, else 0
+align            1 on a search dump and on the dump that declares bit sync, else 0
+int_count        1 on a search dump, as in `Bit synchronization and data bits`_ on the
+                 declaring dump, else 0
 ===============  ==========================================================
 
 The correlator applies the rates from the first block after the dump's
@@ -345,11 +473,15 @@ Word  Bits      Field
 1     87:80     bit count
 1     119:88    bit sum
 1     135:120   ``CN0``
+1     143:136   ``E``, length of the next integration
 2     31:0      ``FD``
 2     63:32     ``FP``
 2     95:64     ``ASUM``
 2     135:96    ``PSUM``
 2     143:136   ``COUNT``
+2     193:144   ``SC``, FLL cross sum (signed)
+2     243:194   ``SD``, FLL dot sum (signed)
+2     248:244   ``J``, FLL pair count
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
 ====  ========  =======================================================
 
@@ -367,8 +499,8 @@ Bits     Field
 =======  ================================================================
 31:16    ``eP``, Costas phase error, 2^-16 cycle
 47:32    ``D``, early-minus-late error, 2^-14
-63:48    ``eF``, FLL phase advance per integration, 2^-16 cycle (0 when
-         not measured)
+63:48    ``eF``, FLL phase advance per integration over the window, 2^-16
+         cycle (0 except at a window end)
 =======  ================================================================
 
 All three are zero after the short path and for software-loop channels.
@@ -416,6 +548,8 @@ Word  Bits    Field            Meaning
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
 4     24      fll_wide         FLL angle over the whole cycle (pull-in)
+4     25      fll_gate         FLL only while the PLL lock flag is clear
+4     28:26   fll_window       log2 of the FLL window in pairs, 0 to 4
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB
@@ -474,10 +608,36 @@ Word   Value
 
 **Example, pull-in.** The same profile with FLL assistance of
 ``Bf = 10`` Hz: ``KF = 40``, ``V = 4194.3``, ``s = 5``, ``m = 524``, so
-word 1 becomes 0x160C0000. A 200 Hz error gives ``eF`` near 0.2 cycle on
-the first continuous update and moves ``VEL`` by about 8 Hz per update.
-Software switches a channel from this profile to the tracking one with a
-commit.
+word 1 becomes 0x160C0000. For pull-in from an acquisition estimate the
+angle is taken over the whole cycle on a window of 8 pairs, and the FLL is
+gated by the PLL lock flag (``fll_wide = 1``, ``fll_gate = 1``,
+``fll_window = 3``), so word 4 becomes 0x0F9A58A0. A 200 Hz error gives
+``eF`` near 0.2 cycle at the end of each window and moves ``VEL`` by
+about 64 Hz each time. Software switches a channel from this profile to
+the tracking one with a commit.
+
+**Pull-in.** The acquisition hands over a carrier within half a bin
+(250 Hz) and a code phase within half a lag (a quarter chip) of the truth. ``make pull-in-study`` runs
+the loops on such starts in floating point (200 trials for each start of
+-250, -240, -150, +150, +240 and +250 Hz, code errors up to a quarter
+chip, data bits at random edges, 40 dB-Hz, 1 ms integrations, lock
+filter shift 4 and lock fraction 38). It compares the folded and the wide
+FLL on single pairs with the windowed and gated one of the example. With a
+15 Hz second-order PLL and the example's FLL, every trial reached a PLL
+lock that lasted, 95% of them within 410 ms and all within 890 ms. With
+an 18 Hz third-order PLL, 95% locked within 780 ms and all within
+1,570 ms. In every trial the loop held the carrier within 25 Hz after a
+switch to the tracking profile (no FLL) 100 ms after the lock. The folded
+FLL stalls at the edge of its range (at +-250 Hz, 9% of third-order
+trials never lock, and about half of the others lose the carrier after the
+switch, having locked on a false frequency), and the wide FLL on single
+pairs is kicked by every bit change and holds a lock in only 20 to 30% of
+trials.
+
+So with data bits at 40 dB-Hz, a channel started within half a bin and
+half a lag on the example's pull-in profile reaches PLL lock within 1 s
+with the second-order PLL and within 2 s with the third-order one, and it
+keeps the lock after a switch to the tracking profile.
 
 Reset
 -----
@@ -498,7 +658,9 @@ Cycle 0 is the cycle in which a dump is accepted (``item_valid_i`` and
 ``n + 17`` (CORDIC), ``n + 4`` (MAC), ``n + 3`` (reciprocal) or ``n + 6``
 (logarithm). Every hardware-loop dump runs this schedule whether it takes
 the short path or not; the short path only changes what is stored and
-sent.
+sent. The window-end operations (``G``, ``PS``, ``PN`` and their
+logarithms) run on every dump, and their results are used at a window end
+only.
 
 =====  ===================  ============================  ==================
 Cycle  CORDIC               MAC                           Other
@@ -512,26 +674,28 @@ Cycle  CORDIC               MAC                           Other
 8                           ``DOT``
 9                           ``NBP``
 10                          ``NBD``
-11                          ``PS`` (window end)
 13                                                        normalize ``CROSS``, ``DOT``
-15     frequency ``eF``     ``PN`` (window end)
-16                                                        log of ``PS``
+15     frequency ``eF``
 17                          ``LK``
-20                                                        log of ``PN``, ``S``, ``DIF``
-21                                                        reciprocal of ``S``
-22                          ``FNEW``
-23                          ``T1``
+20                                                        ``S``, ``DIF``
+21                                                        reciprocal of ``S``, add ``MP``
+22                          ``FNEW``                      ``A``, ``U``
+23                          ``G``
 24                          ``ACC'``
 25                          ``EN``
 26                          ``Q0``
+27                          ``PS``
 28                          ``AID1``
-31                          ``D``
+29                          ``PN``
+30                          ``T1``
+31                          ``D``                         log of ``PS``
 32                          ``AID2``
-33                          ``VEL'``
+33                                                        log of ``PN``
+34                          ``VEL'``
 36                          ``RNEW``
 37                          ``BASE'``
-38-40                                                     write words 3, 2, 1
-41                                                        ``cmd_valid_o``
+38-39                                                     write words 3, 2
+41                                                        ``cmd_valid_o``, write word 1
 42                                                        write word 0, next item
 =====  ===================  ============================  ==================
 

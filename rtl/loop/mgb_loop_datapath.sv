@@ -45,34 +45,12 @@ module mgb_loop_datapath
   localparam int unsigned AccumWidth = 64;
   localparam int unsigned ShiftWidth = 6;
   localparam int unsigned RateFraction = 16;
+  localparam int unsigned EnvelopeWidth = 27;
 
   typedef logic signed [PromptWidth-1:0] prompt_t;
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [AccumWidth-1:0] accum_t;
   typedef logic [7:0] tag_t;
-
-  // Steps
-  localparam logic [StepWidth-1:0] StepCross1 = 6'd3;
-  localparam logic [StepWidth-1:0] StepDot1 = 6'd4;
-  localparam logic [StepWidth-1:0] StepPowerI = 6'd5;
-  localparam logic [StepWidth-1:0] StepCross = 6'd7;
-  localparam logic [StepWidth-1:0] StepDot = 6'd8;
-  localparam logic [StepWidth-1:0] StepPower = 6'd9;
-  localparam logic [StepWidth-1:0] StepDifference = 6'd10;
-  localparam logic [StepWidth-1:0] StepSignal = 6'd11;
-  localparam logic [StepWidth-1:0] StepNoise = 6'd15;
-  localparam logic [StepWidth-1:0] StepLock = 6'd17;
-  localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
-  localparam logic [StepWidth-1:0] StepIntegral = 6'd23;
-  localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
-  localparam logic [StepWidth-1:0] StepNewton = 6'd25;
-  localparam logic [StepWidth-1:0] StepQuotient = 6'd26;
-  localparam logic [StepWidth-1:0] StepAidLow = 6'd28;
-  localparam logic [StepWidth-1:0] StepDiscriminator = 6'd31;
-  localparam logic [StepWidth-1:0] StepAidHigh = 6'd32;
-  localparam logic [StepWidth-1:0] StepVelocity = 6'd33;
-  localparam logic [StepWidth-1:0] StepCode = 6'd36;
-  localparam logic [StepWidth-1:0] StepBase = 6'd37;
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
@@ -107,18 +85,65 @@ module mgb_loop_datapath
     end
   end
 
-  // Continuity
+  // Continuity, against the length the last command set
   logic [15:0] period_step;
   logic continuous_q;
   logic measured_q;
+  logic regular_q;
+  logic short_length_q;
 
   assign period_step = period_index_i - track_q.last_period;
 
   always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepReadFilter + 6'd1)) begin
-      continuous_q <= track_q.period_valid && (period_step == 16'(int_periods_i));
-      measured_q <= track_q.period_valid && (period_step == 16'(int_periods_i)) &&
+    if (active && step_is(step_i, StepContinuity)) begin
+      continuous_q <= track_q.period_valid && (period_step == 16'(track_q.next_length));
+      measured_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
           track_q.prompt_valid;
+      regular_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length == int_periods_i);
+      short_length_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length < int_periods_i);
+    end
+  end
+
+  // Integrator gain shifts of a short integration, divided by the power of two nearest N
+  localparam int unsigned MaxShift = 63;
+
+  logic [IntCountWidth:0] length_scale;
+  logic [ ShiftWidth-1:0] length_shift;
+  logic [ ShiftWidth-1:0] integral_shift_q;
+  logic [ ShiftWidth-1:0] acceleration_shift_q;
+  logic [ ShiftWidth-1:0] base_shift_q;
+
+  assign length_scale = (IntCountWidth + 1)'(int_periods_i) + (IntCountWidth + 1)'(int_periods_i >> 1);
+
+  always_comb begin
+    length_shift = '0;
+    for (int i = 1; i <= IntCountWidth; i++) begin
+      if (length_scale[i]) begin
+        length_shift = ShiftWidth'(i);
+      end
+    end
+  end
+
+  function automatic logic [ShiftWidth-1:0] add_shift(input logic [ShiftWidth-1:0] shift,
+                                                      input logic [ShiftWidth:0] extra);
+    logic [ShiftWidth+1:0] total;
+    total = (ShiftWidth + 2)'(shift) + (ShiftWidth + 2)'(extra);
+    return (total > (ShiftWidth + 2)'(MaxShift)) ? ShiftWidth'(MaxShift) : ShiftWidth'(total);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepShortGains)) begin
+      integral_shift_q <= add_shift(
+          profile_i.pll_integral.shift, short_length_q ? (ShiftWidth + 1)'(length_shift) : '0
+      );
+      acceleration_shift_q <= add_shift(
+          profile_i.pll_acceleration.shift, short_length_q ? {length_shift, 1'b0} : '0
+      );
+      base_shift_q <= add_shift(
+          profile_i.dll_integral.shift, short_length_q ? (ShiftWidth + 1)'(length_shift) : '0
+      );
     end
   end
 
@@ -127,10 +152,10 @@ module mgb_loop_datapath
   accum_t velocity_acceleration_q;
 
   always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepDot1)) begin
+    if (active && step_is(step_i, StepVelocityLow)) begin
       velocity_low_q <= {1'b0, filter_q.velocity[31:0]} + {1'b0, filter_q.acceleration[31:0]};
     end
-    if (active && step_is(step_i, StepPowerI)) begin
+    if (active && step_is(step_i, StepVelocityHigh)) begin
       velocity_acceleration_q <= {
         filter_q.velocity[63:32] + filter_q.acceleration[63:32] + 32'(velocity_low_q[32]),
         velocity_low_q[31:0]
@@ -171,8 +196,10 @@ module mgb_loop_datapath
   accum_t base_q;
 
   // Lock detectors and C/N0
+  logic [EnvelopeWidth-1:0] envelope;
   operand_t average_q;
-  accum_t power_average;
+  accum_t twice_power;
+  operand_t envelope_gain_q;
   logic signed [31:0] filtered_power_q;
   logic signed [31:0] filtered_difference_q;
   logic pll_lock_q;
@@ -185,15 +212,15 @@ module mgb_loop_datapath
       .rst_ni               (rst_ni),
       .run_i                (active),
       .step_i               (step_i),
-      .prompt_i             (scaled_prompt_i),
+      .envelope_i           (envelope),
       .short_i              (short_i),
-      .measured_i           (measured_q),
+      .regular_i            (regular_q),
       .profile_i            (profile_i),
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
       .mac_result_i         (mac_result),
       .average_o            (average_q),
-      .power_average_o      (power_average),
+      .twice_power_o        (twice_power),
       .filtered_power_o     (filtered_power_q),
       .filtered_difference_o(filtered_difference_q),
       .pll_lock_o           (pll_lock_q),
@@ -254,19 +281,6 @@ module mgb_loop_datapath
           mac_shift = 6'd16;
           mac_c = power_i_q;
         end
-        StepSignal: begin
-          mac_valid = 1'b1;
-          mac_a = average_q;
-          mac_b = average_q;
-          mac_shift = 6'd16;
-        end
-        StepNoise: begin
-          mac_valid = 1'b1;
-          mac_a = average_q;
-          mac_b = -average_q;
-          mac_shift = 6'd16;
-          mac_c = power_average;
-        end
         StepLock: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.lock_fraction});
@@ -280,18 +294,24 @@ module mgb_loop_datapath
           mac_shift = profile_i.pll_proportional.shift;
           mac_c = filter_q.velocity;
         end
+        StepEnvelopeGain: begin
+          mac_valid = 1'b1;
+          mac_a = average_q;
+          mac_b = operand_t'(EnvelopeGain);
+          mac_shift = 6'd24;
+        end
         StepIntegral: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
           mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_integral.shift;
+          mac_shift = integral_shift_q;
           mac_c = velocity_acceleration_q;
         end
         StepAcceleration: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.pll_acceleration.mantissa});
           mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_acceleration.shift;
+          mac_shift = acceleration_shift_q;
           mac_c = filter_q.acceleration;
         end
         StepNewton: begin
@@ -306,6 +326,20 @@ module mgb_loop_datapath
           mac_a = magnitude_difference;
           mac_b = operand_t'(recip_seed);
           mac_shift = 6'd15;
+        end
+        StepSignal: begin
+          mac_valid = 1'b1;
+          mac_a = envelope_gain_q;
+          mac_b = envelope_gain_q;
+          mac_shift = 6'd15;
+          mac_c = -twice_power;
+        end
+        StepNoise: begin
+          mac_valid = 1'b1;
+          mac_a = envelope_gain_q;
+          mac_b = -envelope_gain_q;
+          mac_shift = 6'd15;
+          mac_c = twice_power <<< 1;
         end
         StepAidLow: begin
           mac_valid = 1'b1;
@@ -345,7 +379,7 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.dll_integral.mantissa});
           mac_b = gain_operand(code_error);
-          mac_shift = profile_i.dll_integral.shift;
+          mac_shift = base_shift_q;
           mac_c = filter_q.code_base;
         end
         default: ;
@@ -383,6 +417,7 @@ module mgb_loop_datapath
       .mac_result_i          (mac_result),
       .prompt_i_o            (scaled_prompt_i),
       .prompt_q_o            (scaled_prompt_q),
+      .envelope_o            (envelope),
       .phase_error_o         (phase_error),
       .frequency_error_o     (frequency_error),
       .code_error_o          (code_error),
@@ -398,21 +433,25 @@ module mgb_loop_datapath
   always_ff @(posedge clk_i) begin
     if (active) begin
       unique case (step_i)
-        6'd9: power_i_q <= mac_result;
-        6'd26: carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
-        6'd27: begin
-          integral_q <= mac_result;
-          carrier_change_q <= (CarrierRateWidth + 1)'($signed(
-              carrier_rate_q
-          )) - (CarrierRateWidth + 1)'($signed(
-              filter_q.carrier_reference
-          ));
+        StepPowerI + MacLatency: power_i_q <= mac_result;
+        StepCarrier + MacLatency: carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
+        StepCarrierChange: begin
+          carrier_change_q <= (CarrierRateWidth + 1)'($signed(carrier_rate_q)) -
+              (CarrierRateWidth + 1)'($signed(filter_q.carrier_reference));
         end
-        6'd28: acceleration_q <= mac_result;
-        6'd37: velocity_q <= mac_result;
-        6'd41: base_q <= mac_result;
+        StepAcceleration + MacLatency: acceleration_q <= mac_result;
+        StepIntegral + MacLatency: integral_q <= mac_result;
+        StepVelocity + MacLatency: velocity_q <= mac_result;
+        StepBase + MacLatency: base_q <= mac_result;
         default: ;
       endcase
+    end
+  end
+
+  // The envelope gain leaves the MAC in the step the carrier change is formed
+  always_ff @(posedge clk_i) begin
+    if (active && step_i == StepEnvelopeGain + MacLatency) begin
+      envelope_gain_q <= operand_t'(mac_result);
     end
   end
 
@@ -428,6 +467,7 @@ module mgb_loop_datapath
   logic [Bins*BinWidth-1:0] counts;
   logic align;
   logic [IntCountWidth-1:0] align_count;
+  logic search_enabled;
 
   mgb_loop_bitsync u_bitsync (
       .clk_i          (clk_i),
@@ -441,6 +481,7 @@ module mgb_loop_datapath
       .prompt_i       (scaled_prompt_i),
       .stored_prompt_i(track_q.prompt_i),
       .int_periods_i  (int_periods_i),
+      .advance_i      (track_q.next_length),
       .bit_period_i   (profile_i.bit_period),
       .threshold_i    (profile_i.sync_threshold),
       .position_i     (track_q.bit_position),
@@ -462,8 +503,18 @@ module mgb_loop_datapath
       .sum_o          (bit_sum),
       .histogram_o    (counts),
       .align_o        (align),
-      .int_count_o    (align_count)
+      .int_count_o    (align_count),
+      .search_o       (search_enabled)
   );
+
+  // A locked channel searches the bit edge on one-period integrations until sync
+  logic search;
+  logic command_align;
+  logic [IntCountWidth-1:0] command_count;
+
+  assign search = search_enabled && pll_lock_q && !bit_sync;
+  assign command_align = align || search;
+  assign command_count = align ? align_count : search ? IntCountWidth'(1) : '0;
 
   // New state words
   loop_filter_t filter_next;
@@ -481,6 +532,7 @@ module mgb_loop_datapath
     track_next = track_q;
     track_next.last_period = period_index_i;
     track_next.period_valid = 1'b1;
+    track_next.next_length = (!short_i && command_align) ? command_count : int_periods_i;
     track_next.bit_position = bit_position;
     track_next.bit_edge = bit_edge;
     track_next.bit_sync = bit_sync;
@@ -516,8 +568,8 @@ module mgb_loop_datapath
   assign carrier_rate_o = short_i ? '0 : carrier_rate_q;
   // The code rate leaves the MAC in the step the command is loaded
   assign code_rate_o = short_i ? '0 : mac_result[RateFraction+:CodeRateWidth];
-  assign align_o = !short_i && align;
-  assign int_count_o = short_i ? '0 : align_count;
+  assign align_o = !short_i && command_align;
+  assign int_count_o = short_i ? '0 : command_count;
 
   logic unused;
   assign unused = ^{mac_out_valid, mac_tag, quotient[AccumWidth-1:OperandWidth],
@@ -526,11 +578,22 @@ module mgb_loop_datapath
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd11 |-> mac_out_valid && mac_tag == 8'(StepCross));
+                   active && step_i == StepCross + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepCross));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd40 |-> mac_out_valid && mac_tag == 8'(StepCode));
+                   active && step_i == StepCarrierChange |->
+                   mac_out_valid && mac_tag == 8'(StepEnvelopeGain));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd41 |-> mac_out_valid && mac_tag == 8'(StepBase));
+                   active && step_i == StepSignal + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepSignal));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepNoise + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepNoise));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepCommand |-> mac_out_valid && mac_tag == 8'(StepCode));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepBase + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepBase));
 `endif
 
 endmodule
