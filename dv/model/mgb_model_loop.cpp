@@ -195,6 +195,8 @@ LoopProfile decode_profile(const uint32_t w[kProfileWords]) {
   p.lock_shift = int((w[4] >> 15) & 7);
   p.lock_fraction = int((w[4] >> 18) & 63);
   p.fll_wide = ((w[4] >> 24) & 1) != 0;
+  p.fll_gate = ((w[4] >> 25) & 1) != 0;
+  p.fll_window = int((w[4] >> 26) & 7);
   p.t_offset = int(int16_t(uint16_t(w[5] & 0xffff)));
   p.cn0_threshold = int((w[5] >> 16) & 0xff);
   p.cn0_hysteresis = int((w[5] >> 24) & 15);
@@ -288,12 +290,19 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const CordicResult prompt = cordic(ip, qp, false);
   const int ep = (ip == 0 && qp == 0) ? 0 : prompt.angle;
   const int64_t mp = prompt.magnitude;
-  const int64_t cross = mac(-int64_t(s.prompt_q), ip, mac(s.prompt_i, qp, 0, 0), 0);
-  const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, 0, 0), 0);
-  const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
-  const int k = std::max(0, bit_length(both) - 22);
-  int ef = (cross == 0 && dot == 0) ? 0 : cordic(dot >> k, cross >> k, p.fll_wide).angle;
-  if (!(s.prompt_valid && s.period_valid && length == n_periods)) ef = 0;
+
+  // cross and dot products summed over the FLL window
+  const int64_t cross = mac(-int64_t(s.prompt_q), ip, mac(s.prompt_i, qp, s.fll_cross, 0), 0);
+  const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, s.fll_dot, 0), 0);
+  const bool measured = s.prompt_valid && continuous;
+  const int pairs = s.fll_pairs + 1;
+  const bool fll_end = measured && pairs == (1 << p.fll_window);
+  int ef = 0;
+  if (fll_end && !(cross == 0 && dot == 0)) {
+    const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
+    const int k = std::max(0, bit_length(both) - 22);
+    ef = cordic(dot >> k, cross >> k, p.fll_wide).angle;
+  }
   const int64_t me = cordic(ie, qe, false).magnitude;
   const int64_t ml = cordic(il, ql, false).magnitude;
   const int64_t sum = me + ml;
@@ -333,6 +342,16 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   out.command.channel = channel;
   out.command.generation = int((item.beat[0] >> 24) & 0xff);
 
+  if (short_path || !measured || fll_end) {
+    s.fll_cross = 0;
+    s.fll_dot = 0;
+    s.fll_pairs = 0;
+  } else {
+    s.fll_cross = wrap_signed(cross, 50);
+    s.fll_dot = wrap_signed(dot, 50);
+    s.fll_pairs = pairs;
+  }
+
   if (short_path) {
     s.prompt_valid = false;
     s.asum = 0;
@@ -345,26 +364,6 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     trace_.ef = ef;
     trace_.d = d;
 
-    // carrier and code filters
-    const int64_t va = int64_t(uint64_t(s.vel) + uint64_t(s.acc));
-    const int64_t fnew = gain(p.k1m, p.k1s, ep, s.vel);
-    // integrator gains of a short integration act over fewer periods
-    const int scale = short_integration ? short_gain_shift(n_periods) : 0;
-    const int64_t t1 = gain(p.k2m, std::min(63, p.k2s + scale), ep, va);
-    const int64_t acc = gain(p.k3m, std::min(63, p.k3s + 2 * scale), ep, s.acc);
-    const int64_t vel = gain(p.kfm, p.kfs, ef, t1);
-    const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
-    const int64_t df = int64_t(f) - int64_t(s.fref);
-    if (p.as < 8) warn("profile aiding shift below 8");
-    const int64_t aid1 = mac(p.am, df & 0xff, s.base, p.as);
-    const int64_t aid2 = mac(p.am, df >> 8, aid1, (p.as - 8) & 63);
-    const int64_t rnew = gain(p.c1m, p.c1s, d, aid2);
-    const int64_t base = gain(p.c2m, std::min(63, p.c2s + scale), d, s.base);
-    const uint32_t r = uint32_t(uint64_t(rnew) >> 16);
-    s.vel = vel;
-    s.acc = acc;
-    s.base = base;
-
     // lock detectors
     const int64_t ii = mac(ip, ip, 0, 16);
     const int64_t nbp = mac(qp, qp, ii, 16);
@@ -376,6 +375,29 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     s.fp = fp;
     s.fd = fd;
     s.pll_lock = lk >= 0;
+
+    // carrier and code filters
+    const int64_t va = int64_t(uint64_t(s.vel) + uint64_t(s.acc));
+    const int64_t fnew = gain(p.k1m, p.k1s, ep, s.vel);
+    // integrator gains of a short integration act over fewer periods
+    const int scale = short_integration ? short_gain_shift(n_periods) : 0;
+    const int64_t t1 = gain(p.k2m, std::min(63, p.k2s + scale), ep, va);
+    const int64_t acc = gain(p.k3m, std::min(63, p.k3s + 2 * scale), ep, s.acc);
+    // the FLL is applied once per window, and not at all in PLL lock when gated
+    if (p.kfm != 0 && p.kfs < p.fll_window) warn("profile FLL gain shift below the FLL window");
+    const int eg = (p.fll_gate && s.pll_lock) ? 0 : ef;
+    const int64_t vel = gain(p.kfm, (p.kfs - p.fll_window) & 63, eg, t1);
+    const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
+    const int64_t df = int64_t(f) - int64_t(s.fref);
+    if (p.as < 8) warn("profile aiding shift below 8");
+    const int64_t aid1 = mac(p.am, df & 0xff, s.base, p.as);
+    const int64_t aid2 = mac(p.am, df >> 8, aid1, (p.as - 8) & 63);
+    const int64_t rnew = gain(p.c1m, p.c1s, d, aid2);
+    const int64_t base = gain(p.c2m, std::min(63, p.c2s + scale), d, s.base);
+    const uint32_t r = uint32_t(uint64_t(rnew) >> 16);
+    s.vel = vel;
+    s.acc = acc;
+    s.base = base;
 
     // C/N0 window on the prompt envelope, regular updates only
     if (!regular) {

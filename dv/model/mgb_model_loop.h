@@ -110,6 +110,9 @@ struct LoopState {
   int count = 0;
   int bins[20] = {0};
   int next_length = 0;  // E, the length the last command set for the next integration
+  int64_t fll_cross = 0;  // SC
+  int64_t fll_dot = 0;    // SD
+  int fll_pairs = 0;      // J
 };
 
 // Profile fields as the engine reads them
@@ -119,6 +122,8 @@ struct LoopProfile {
   int as;
   int tap_shift, bit_period, sync_threshold, cn0_window, lock_shift, lock_fraction;
   bool fll_wide = false;
+  bool fll_gate = false;
+  int fll_window = 0;
   int t_offset, cn0_threshold, cn0_hysteresis;
 };
 

@@ -974,6 +974,77 @@ void test_bit_sync() {
   }
 }
 
+// Windowed whole-cycle FLL: eF only at window ends, a bit change inside the window leaves
+// the angle alone, the gain is applied once per window, and the gate drops it in PLL lock
+void test_fll_window() {
+  std::printf("windowed FLL and its gate\n");
+  uint32_t words[8];
+  example_profile(words, true, false);
+  words[4] |= (1u << 24) | (3u << 26);  // whole cycle, window of 8 pairs
+  LoopBench b;
+  b.loop.set_profile(0, words);
+  b.init(0, 107268000);
+  const double step = 0.3;  // cycles per integration, beyond the folded range
+  bool zero_between = true, ends_ok = true;
+  int ends = 0;
+  for (int k = 0; k < 33; ++k) {
+    // a data bit change between integrations 12 and 13, inside the second window
+    const double flip = k >= 13 ? 0.5 : 0.0;
+    b.prompt(1.0e6, step * k + flip);
+    const LoopTrace &t = b.loop.trace();
+    if (k >= 1 && k % 8 == 0) {
+      ++ends;
+      const double e = std::fabs(t.ef / 65536.0 - step) * 65536.0;
+      ends_ok = ends_ok && e <= 16.0;
+    } else {
+      zero_between = zero_between && t.ef == 0;
+    }
+  }
+  check(ends == 4 && ends_ok, "eF at every eighth pair is the advance per integration, bit change or not");
+  check(zero_between, "eF is 0 inside the window");
+
+  // With the PLL gains at zero only the FLL moves VEL: one window end moves it by
+  // 8 KF eF, KF.s being reduced by the window.
+  const double hz = 40.96e6 / 4294967296.0;
+  words[0] = 0;
+  {
+    LoopBench g;
+    g.loop.set_profile(0, words);
+    g.init(0, 107268000);
+    double ef = 0.0;
+    for (int k = 0; k <= 8; ++k) {
+      const LoopOutput o = g.prompt(1.0e6, 0.1 * k);
+      if (k == 8) ef = int(int16_t(uint16_t(o.beat[7] >> 48))) / 65536.0;
+    }
+    const double vel = double(g.loop.state(3).vel) / 65536.0 * hz;
+    check(std::fabs(vel - 8.0 * 40.0 * ef) <= 0.01 * 8.0 * 40.0 * ef && std::fabs(ef - 0.1) < 0.001,
+          "one window end moves VEL by 8 KF eF");
+  }
+
+  // the gate, in lock on a prompt that turns slowly enough to keep cos 2 phi high
+  for (int gated = 0; gated < 2; ++gated) {
+    if (gated) words[4] |= 1u << 25;
+    LoopBench g;
+    g.loop.set_profile(0, words);
+    g.init(0, 107268000);
+    // the windows end on prompts 8, 16, ..., so the eight turning prompts fill one
+    for (int k = 0; k <= 80; ++k) g.prompt(1.0e6, 0.0);
+    bool locked = g.loop.state(3).pll_lock;
+    int reported = 0;
+    for (int k = 1; k <= 8; ++k) {
+      const LoopOutput o = g.prompt(1.0e6, 0.005 * k);
+      locked = locked && g.loop.state(3).pll_lock;
+      if (k == 8) reported = int(int16_t(uint16_t(o.beat[7] >> 48)));
+    }
+    const double vel = double(g.loop.state(3).vel) / 65536.0 * hz;
+    if (gated) {
+      check(locked && reported != 0 && vel == 0.0, "gated FLL reports eF and leaves VEL alone in lock");
+    } else {
+      check(locked && std::fabs(vel - 8.0 * 40.0 * reported / 65536.0) <= 0.02, "ungated FLL applies in lock");
+    }
+  }
+}
+
 // Realignment of N-period integrations: a period-level plant that starts each integration
 // with the length the last command set, as the correlator does, and bits of 20 periods
 void test_realign() {
@@ -1185,6 +1256,7 @@ int main(int argc, char **argv) {
   test_discriminators();
   test_filter_steps();
   test_bit_sync();
+  test_fll_window();
   test_realign();
   test_cn0();
   test_model_loop();

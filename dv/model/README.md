@@ -90,13 +90,10 @@ The arithmetic units (`cordic`, `mac`, `recip_seed`, `recip_newton`,
 `mgb_model_loop.h`, and the C entry points are the `mgbl_*` functions of
 `mgb_model_loop_dpi.cpp`.
 
-Two points of the loop engine specification are read as follows. A bit
+One point of the loop engine specification is read as follows. A bit
 completes at every dump whose bit position reaches the edge, short path
 included, and a short path in sync marks the bit bad before that, so such a
-bit leaves with its valid flag clear. The FLL measures (``eF`` not forced
-to 0) when the stored prompt and period index are valid and the period
-index advanced by exactly ``int_periods``, whatever length the last
-command set.
+bit leaves with its valid flag clear.
 
 ## Self-checks
 
@@ -110,7 +107,9 @@ discriminators against double-precision formulas (4.7 + 2^16/|P|, 8 and 4
 units), the step responses of the second- and third-order PLL, the FLL,
 the first-order DLL and the carrier aiding against the continuous-time
 gains (1 %), bit sync and data bits on a synthetic 20 ms bit stream with
-the edge at three positions, the edge search and realignment of 4- and
+the edge at three positions, the windowed whole-cycle FLL (its angle only at
+window ends, unmoved by a bit change inside the window, its gain applied
+once per window, and its gate in PLL lock), the edge search and realignment of 4- and
 5-period integrations from every starting offset on a plant that runs each
 integration for the length the last command set, the C/N0 estimate (its envelope gain and
 window bias table, one window against the estimator's formula in double
