@@ -474,14 +474,15 @@ Word  Bits      Field
 1     119:88    bit sum
 1     135:120   ``CN0``
 1     143:136   ``E``, length of the next integration
+1     193:144   ``SC``, FLL cross sum (signed)
+1     243:194   ``SD``, FLL dot sum (signed)
+1     248:244   ``J``, FLL pair count
 2     31:0      ``FD``
 2     63:32     ``FP``
 2     95:64     ``ASUM``
 2     135:96    ``PSUM``
 2     143:136   ``COUNT``
-2     193:144   ``SC``, FLL cross sum (signed)
-2     243:194   ``SD``, FLL dot sum (signed)
-2     248:244   ``J``, FLL pair count
+
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
 ====  ========  =======================================================
 
@@ -617,27 +618,29 @@ about 64 Hz each time. Software switches a channel from this profile to
 the tracking one with a commit.
 
 **Pull-in.** The acquisition hands over a carrier within half a bin
-(250 Hz) and a code phase within half a lag (a quarter chip) of the truth. ``make pull-in-study`` runs
-the loops on such starts in floating point (200 trials for each start of
--250, -240, -150, +150, +240 and +250 Hz, code errors up to a quarter
-chip, data bits at random edges, 40 dB-Hz, 1 ms integrations, lock
-filter shift 4 and lock fraction 38). It compares the folded and the wide
-FLL on single pairs with the windowed and gated one of the example. With a
-15 Hz second-order PLL and the example's FLL, every trial reached a PLL
-lock that lasted, 95% of them within 410 ms and all within 890 ms. With
-an 18 Hz third-order PLL, 95% locked within 780 ms and all within
-1,570 ms. In every trial the loop held the carrier within 25 Hz after a
-switch to the tracking profile (no FLL) 100 ms after the lock. The folded
-FLL stalls at the edge of its range (at +-250 Hz, 9% of third-order
-trials never lock, and about half of the others lose the carrier after the
-switch, having locked on a false frequency), and the wide FLL on single
-pairs is kicked by every bit change and holds a lock in only 20 to 30% of
-trials.
+(250 Hz) and a code phase within half a lag (a quarter chip) of the truth.
+``make pull-in-study`` runs the loops on such starts in floating point
+(200 trials for each start of -250, -240, -150, +150, +240 and +250 Hz,
+code errors up to a quarter chip, data bits at random edges, 40 dB-Hz,
+1 ms integrations, lock filter shift 4 and lock fraction 38, 2 s per
+trial). It compares the folded and the wide FLL on single pairs with the
+windowed one, with and without the gate. With the example's windowed and
+gated FLL and a 15 Hz second-order PLL, every trial reached a PLL lock
+that lasted, 95% of them within 390 ms and all within 820 ms. With an
+18 Hz third-order PLL, 95% locked within 890 ms and all within 1,900 ms.
+In every trial the loop held the carrier within 25 Hz after a switch to
+the tracking profile (no FLL) 100 ms after the lock. The folded FLL
+stalls at the edge of its range: from 240 and 250 Hz it takes up to 2 s,
+and between a quarter and a half of those trials lose the carrier after
+the switch, having locked on a false frequency. The wide FLL on single
+pairs is kicked by every bit change and gives a lasting lock in only 25
+to 37% of trials, and the windowed one without the gate keeps enough
+noise in lock to take 1 to 2 s.
 
 So with data bits at 40 dB-Hz, a channel started within half a bin and
 half a lag on the example's pull-in profile reaches PLL lock within 1 s
-with the second-order PLL and within 2 s with the third-order one, and it
-keeps the lock after a switch to the tracking profile.
+with the second-order PLL and within 2.5 s with the third-order one, and
+it keeps the lock after a switch to the tracking profile.
 
 Reset
 -----
