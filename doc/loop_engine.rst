@@ -81,7 +81,12 @@ cross and dot products of the FLL window so far with their pair count
 
 so ``CROSS = SC + iO qP - qO iP`` and ``DOT = SD + iO iP + qO qP``. An
 update is *measured* when the stored prompt is valid and the dump is
-continuous (see `Period index and continuity`_). A measured update adds
+continuous (see `Period index and continuity`_), so one-period search
+integrations are measured too. A pair of integrations of different
+lengths (at the start and end of a search, and at a realignment) measures
+the advance between their centres, which are not ``N`` periods apart. The
+FLL takes that error as it comes. It is gated off in lock, which is where
+searches and realignments happen, in a profile that sets ``fll_gate``. A measured update adds
 its pair to the window, ``J' = J + 1``. When ``J'`` reaches the window
 ``M = 2^fll_window`` the window ends: the angle of ``(DOT, CROSS)`` is
 ``eF`` and ``SC``, ``SD`` and ``J`` restart from zero. Otherwise ``eF = 0``
@@ -301,8 +306,9 @@ w     0     1     2     3     4     5     6     7
 B     0     2183  730   315   148   72    35    17
 ====  ====  ====  ====  ====  ====  ====  ====  ====
 
-A window of one update (``w = 0``) has no noise estimate and gives no
-useful ``CN0``.
+A window of one update (``w = 0``) runs the same rules with ``B[0] = 0``,
+but its ``PN`` is only the rounding of one update, so its ``CN0`` is of no
+use.
 
 **Accuracy.** The error of one window's estimate, from ``make
 cn0-study`` (2,000 windows for each entry, prompts with the specified
@@ -319,6 +325,16 @@ standard deviation in dB, for a window of 32 updates:
 10           +0.16, 1.18   -0.00, 1.12   +0.04, 1.11   +0.00, 1.13   -0.07, 1.10
 20           +0.06, 1.18   +0.01, 1.16   -0.02, 1.14   +0.03, 1.10   -0.04, 1.13
 ===========  ============  ============  ============  ============  ============
+
+**Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
+correlator's losses: the three-level carrier table, the sample
+quantization and the code offset of the prompt), the mean of the
+estimates over 16 or more windows of 32 or more updates lies within
+0.5 dB for 35 to 50 dB-Hz and every integration length of the table,
+and within 3 dB at 30 dB-Hz. One window lies within its bias in the table
+plus or minus four times its spread. Amplitude wander, such as the code
+offset moving under the DLL's noise, counts as noise (see below), so a
+test states the wander its prompt has.
 
 The spread falls as ``1 / sqrt(W)``: a window of 8 updates gives 2.4 to
 3.0 dB, one of 128 updates 0.55 to 0.7 dB, with the same bias. The bias
@@ -353,8 +369,8 @@ not continuous gets ``pos' = 0`` and clears the histogram, the sync flag,
 the bit edge and the data-bit fields.
 
 **Search.** A full update searches when bit synchronization is on,
-``N > 1``, the PLL lock flag it computes is set and it does not declare
-sync and the channel is not in sync. Its command has ``align = 1`` and
+``N > 1``, the PLL lock flag it computes is set and the sync flag it
+stores is clear (it neither declares sync nor finds the channel in sync). Its command has ``align = 1`` and
 ``int_count = 1``, so the channel's next integration is one code period
 long. When the PLL lock flag is clear, or after a short path, the command
 has ``align = 0`` and the channel returns to ``N``-period integrations.
