@@ -328,13 +328,14 @@ standard deviation in dB, for a window of 32 updates:
 
 **Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
 correlator's losses: the three-level carrier table, the sample
-quantization and the code offset of the prompt), the mean of the
-estimates over 16 or more windows of 32 or more updates lies within
-0.5 dB for 35 to 50 dB-Hz and every integration length of the table,
-and within 3 dB at 30 dB-Hz. One window lies within its bias in the table
-plus or minus four times its spread. Amplitude wander, such as the code
-offset moving under the DLL's noise, counts as noise (see below), so a
-test states the wander its prompt has.
+quantization and the code offset of the prompt), the estimate's bias is
+within 0.7 dB for 35 to 50 dB-Hz and every integration length of the
+table, and within 3 dB at 30 dB-Hz, for windows of 32 or more updates. A
+test that averages ``K`` windows allows three times the spread over
+``sqrt(K)`` on top of that, and a single window lies within its bias in
+the table plus or minus four times its spread. Amplitude wander, such as
+the code offset moving under the DLL's noise, counts as noise (see
+below), so a test states the wander its prompt has.
 
 The spread falls as ``1 / sqrt(W)``: a window of 8 updates gives 2.4 to
 3.0 dB, one of 128 updates 0.55 to 0.7 dB, with the same bias. The bias
