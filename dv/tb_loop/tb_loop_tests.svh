@@ -665,6 +665,97 @@
       if (status[36:32] != 1) fail($sformatf("position %0d one dump after the gap", status[36:32]));
     endtask
 
+    // Pull-in from the edge of the acquisition grid (half a 500 Hz bin, a quarter chip) at
+    // 40 dB-Hz with data bits, on the specification's pull-in profile (whole-cycle FLL on a window
+    // of 8 pairs, gated by the PLL lock) with the second- and the third-order PLL. The PLL lock
+    // must come within the specification's bound (1 s and 2.5 s), hold for 100 updates, and hold
+    // after a switch to the tracking profile, which restarts the filters from the current rates.
+    task automatic test_pull_in_edge();
+      int channels[$] = '{60, 61, 62, 63};
+      real starts[4] = '{240.0, -250.0, 250.0, -240.0};
+      for (int k = 0; k < 4; k++) begin
+        pull_in_run(channels[k], k >= 2, starts[k], (k % 2 == 0) ? 0.25 : -0.25);
+      end
+    endtask
+
+    function mgb_loop_profile_t pull_in_edge_profile(bit third, bit pull);
+      loop_setting_t g;
+      mgb_loop_profile_t words;
+      g = tracking_setting();
+      if (third) begin
+        g.pll_bn = 18.0;
+        g.third_order = 1'b1;
+      end
+      g.fll_bn = pull ? 10.0 : 0.0;
+      g.dll_bn = 2.0;
+      words = make_profile(g);
+      if (pull) begin
+        words.word[4][24] = 1'b1;
+        words.word[4][25] = 1'b1;
+        words.word[4][28:26] = 3'd3;
+      end
+      return words;
+    endfunction
+
+    task automatic pull_in_run(int c, bit third, real start_hz, real code_error);
+      int channels[$];
+      logic [63:0] status;
+      real phase, freq, code;
+      real worst_phase, freq_sum;
+      int locked_at;
+      int limit;
+      int held;
+      channels.push_back(c);
+      limit = third ? 2500 : 1000;
+      load_profile(4, pull_in_edge_profile(third, 1'b1));
+      load_profile(5, pull_in_edge_profile(third, 1'b0));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[c].profile = 4;
+      make_plant(c, third ? 500.0 : 900.0, start_hz, code_error, 40.0);
+      push(init_item(c));
+      locked_at = -1;
+      held = 0;
+      for (int k = 0; k < limit + 100 && held < 100; k++) begin
+        closed_step(c);
+        read_status(c, status);
+        plant_errors(chans[c].plant, phase, freq, code);
+        if (status[16] && abs_real(fold_costas(phase)) < 0.15) begin
+          if (locked_at < 0) locked_at = k;
+          held++;
+        end else begin
+          locked_at = -1;
+          held = 0;
+        end
+      end
+      $display("  channel %0d, %s order from %0.0f Hz and %0.2f chip: lasting PLL lock from update %0d",
+               c, third ? "third" : "second", start_hz, code_error, locked_at);
+      if (held < 100 || locked_at > limit) begin
+        fail($sformatf("channel %0d: no lasting PLL lock within %0d updates", c, limit));
+        return;
+      end
+
+      // the switch to tracking restarts the filters from the rates in force
+      chans[c].generation++;
+      chans[c].profile = 5;
+      push(init_item(c));
+      worst_phase = 0.0;
+      freq_sum = 0.0;
+      for (int k = 0; k < 400; k++) begin
+        closed_step(c);
+        plant_errors(chans[c].plant, phase, freq, code);
+        if (k >= 100) begin
+          if (abs_real(fold_costas(phase)) > worst_phase) worst_phase = abs_real(fold_costas(phase));
+          freq_sum += freq;
+        end
+      end
+      read_status(c, status);
+      $display("  channel %0d after the switch: worst phase %f cycles, mean frequency %f Hz, PLL lock %0d",
+               c, worst_phase, freq_sum / 300.0, status[16]);
+      if (!status[16] || worst_phase > 0.2 || abs_real(freq_sum / 300.0) > 2.0) begin
+        fail($sformatf("channel %0d: lock not held after the switch to tracking", c));
+      end
+    endtask
+
     // software loops by host commands, then a switch to hardware loops from the current rates
     task automatic test_mode_switch();
       bit locked;
@@ -982,7 +1073,7 @@
 
     // ---------------------------------------------------------------- test list
 
-    localparam int NumDirected = 20;
+    localparam int NumDirected = 21;
     localparam int RandomTest = 99;
     string test_names[NumDirected] = '{
         "init_dump",
@@ -1004,7 +1095,8 @@
         "profile_writes",
         "cn0_phase",
         "realign",
-        "discontinuity"
+        "discontinuity",
+        "pull_in_edge"
     };
     string only_test = "";
 
@@ -1030,6 +1122,7 @@
         17: test_cn0_phase();
         18: test_realign();
         19: test_discontinuity();
+        20: test_pull_in_edge();
         default: test_random(seed_value);
       endcase
     endtask

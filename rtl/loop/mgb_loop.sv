@@ -322,7 +322,8 @@ module mgb_loop
   end
 
   logic unused_status;
-  assign unused_status = ^{status_track.reserved, status_track.next_length, status_track.bit_sum,
+  assign unused_status = ^{status_track.reserved, status_track.next_length, status_track.cross_sum,
+                           status_track.dot_sum, status_track.fll_count, status_track.bit_sum,
                            status_track.bit_bad,
                            status_track.period_valid, status_track.last_period,
                            status_track.prompt_q, status_track.prompt_i, item_q.kind,

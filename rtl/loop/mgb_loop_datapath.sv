@@ -147,6 +147,23 @@ module mgb_loop_datapath
     end
   end
 
+  // FLL window, and its gain once per window
+  logic [FllCountWidth-1:0] fll_count_q;
+  logic fll_end_q;
+  logic [ShiftWidth-1:0] velocity_shift_q;
+  logic fll_gated;
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepFllWindow)) begin
+      fll_count_q <= measured_q ? track_q.fll_count + 1'b1 : '0;
+      fll_end_q <= measured_q &&
+          ((FllCountWidth + 1)'(track_q.fll_count) + 1'b1 ==
+           (FllCountWidth + 1)'(1) << profile_i.fll_window);
+      velocity_shift_q <= (profile_i.fll.shift > ShiftWidth'(profile_i.fll_window)) ?
+          profile_i.fll.shift - ShiftWidth'(profile_i.fll_window) : '0;
+    end
+  end
+
   // Integrator sum, split over two steps
   logic [32:0] velocity_low_q;
   accum_t velocity_acceleration_q;
@@ -175,6 +192,8 @@ module mgb_loop_datapath
   logic [15:0] recip_seed;
   accum_t newton;
   accum_t quotient;
+  accum_t fll_cross;
+  accum_t fll_dot;
 
   // MAC
   logic mac_valid;
@@ -230,6 +249,9 @@ module mgb_loop_datapath
       .power_o              (power_o)
   );
 
+  // The FLL term is dropped in lock when the profile gates it
+  assign fll_gated = profile_i.fll_gate && pll_lock_q;
+
   // MAC issue
   always_comb begin
     mac_valid = 1'b0;
@@ -243,11 +265,13 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_a = operand_t'($signed(track_q.prompt_i));
           mac_b = operand_t'(scaled_prompt_q);
+          mac_c = accum_t'(track_q.cross_sum);
         end
         StepDot1: begin
           mac_valid = 1'b1;
           mac_a = operand_t'($signed(track_q.prompt_i));
           mac_b = operand_t'(scaled_prompt_i);
+          mac_c = accum_t'(track_q.dot_sum);
         end
         StepPowerI: begin
           mac_valid = 1'b1;
@@ -364,8 +388,8 @@ module mgb_loop_datapath
         StepVelocity: begin
           mac_valid = 1'b1;
           mac_a = operand_t'({1'b0, profile_i.fll.mantissa});
-          mac_b = gain_operand(frequency_error);
-          mac_shift = profile_i.fll.shift;
+          mac_b = gain_operand(fll_gated ? '0 : frequency_error);
+          mac_shift = velocity_shift_q;
           mac_c = integral_q;
         end
         StepCode: begin
@@ -413,7 +437,7 @@ module mgb_loop_datapath
       .late_i                (late_i),
       .tap_shift_i           (profile_i.tap_shift),
       .fll_wide_i            (profile_i.fll_wide),
-      .measured_i            (measured_q),
+      .fll_end_i             (fll_end_q),
       .mac_result_i          (mac_result),
       .prompt_i_o            (scaled_prompt_i),
       .prompt_q_o            (scaled_prompt_q),
@@ -426,7 +450,9 @@ module mgb_loop_datapath
       .recip_mantissa_o      (recip_mantissa),
       .recip_seed_o          (recip_seed),
       .newton_o              (newton),
-      .quotient_o            (quotient)
+      .quotient_o            (quotient),
+      .cross_o               (fll_cross),
+      .dot_o                 (fll_dot)
   );
 
   // Result capture, each at its issue step plus the unit latency
@@ -541,9 +567,17 @@ module mgb_loop_datapath
     track_next.bit_bad = bit_bad;
     track_next.bit_count = bit_count;
     track_next.bit_sum = bit_sum;
+    track_next.cross_sum = '0;
+    track_next.dot_sum = '0;
+    track_next.fll_count = '0;
     if (short_i) begin
       track_next.prompt_valid = 1'b0;
     end else begin
+      if (measured_q && !fll_end_q) begin
+        track_next.cross_sum = FllSumWidth'(fll_cross);
+        track_next.dot_sum   = FllSumWidth'(fll_dot);
+        track_next.fll_count = fll_count_q;
+      end
       track_next.prompt_i = scaled_prompt_i;
       track_next.prompt_q = scaled_prompt_q;
       track_next.prompt_valid = 1'b1;
@@ -572,7 +606,8 @@ module mgb_loop_datapath
   assign int_count_o = short_i ? '0 : command_count;
 
   logic unused;
-  assign unused = ^{mac_out_valid, mac_tag, quotient[AccumWidth-1:OperandWidth],
+  assign unused = ^{mac_out_valid, mac_tag, fll_cross[AccumWidth-1:FllSumWidth],
+                    fll_dot[AccumWidth-1:FllSumWidth], quotient[AccumWidth-1:OperandWidth],
                     newton[AccumWidth-1:OperandWidth], histogram_q.reserved};
 
 `ifndef SYNTHESIS

@@ -25,7 +25,7 @@ module mgb_loop_discriminator
     input logic [63:0] late_i,
     input logic [ 2:0] tap_shift_i,
     input logic        fll_wide_i,
-    input logic        measured_i,
+    input logic        fll_end_i,
 
     // MAC results
     input logic signed [AccumWidth-1:0] mac_result_i,
@@ -44,7 +44,9 @@ module mgb_loop_discriminator
     output logic [16:0] recip_mantissa_o,
     output logic [15:0] recip_seed_o,
     output logic signed [AccumWidth-1:0] newton_o,
-    output logic signed [AccumWidth-1:0] quotient_o
+    output logic signed [AccumWidth-1:0] quotient_o,
+    output logic signed [AccumWidth-1:0] cross_o,
+    output logic signed [AccumWidth-1:0] dot_o
 );
 
   localparam int unsigned CordicWidth = 24;
@@ -106,15 +108,15 @@ module mgb_loop_discriminator
   logic [CordicWidth-1:0] frequency_x_q;
   logic [CordicWidth-1:0] frequency_y_q;
   logic frequency_zero_q;
-  logic [ArgumentWidth-1:0] ones;
+  logic [AccumWidth-1:0] ones;
   logic [ShiftWidth-1:0] ones_length;
 
-  assign ones = ArgumentWidth'(cross_q ^ {AccumWidth{cross_q[AccumWidth-1]}}) |
-      ArgumentWidth'(dot_q ^ {AccumWidth{dot_q[AccumWidth-1]}});
+  assign ones = (cross_q ^ {AccumWidth{cross_q[AccumWidth-1]}}) |
+      (dot_q ^ {AccumWidth{dot_q[AccumWidth-1]}});
 
   always_comb begin
     ones_length = '0;
-    for (int i = 0; i < ArgumentWidth; i++) begin
+    for (int i = 0; i < AccumWidth; i++) begin
       if (ones[i]) begin
         ones_length = ShiftWidth'(i + 1);
       end
@@ -253,7 +255,7 @@ module mgb_loop_discriminator
         StepNewton + MacLatency: newton_q <= mac_result_i;
         StepQuotient + MacLatency: quotient_q <= mac_result_i;
         StepCordicFrequency + CordicLatency: begin
-          frequency_error_q <= (frequency_zero_q || !measured_i) ? '0 : cordic_angle;
+          frequency_error_q <= (frequency_zero_q || !fll_end_i) ? '0 : cordic_angle;
         end
         StepDiscriminator + MacLatency: begin
           code_error_q <= recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
@@ -264,6 +266,8 @@ module mgb_loop_discriminator
   end
 
   assign envelope_o = cordic_magnitude;
+  assign cross_o = cross_q;
+  assign dot_o = dot_q;
   assign phase_error_o = phase_error_q;
   assign frequency_error_o = frequency_error_q;
   assign code_error_o = code_error_q;

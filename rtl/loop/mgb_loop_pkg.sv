@@ -9,6 +9,8 @@ package mgb_loop_pkg;
   localparam int unsigned LevelWidth = 16;
   localparam int unsigned StateWords = 4;
   localparam int unsigned StateWordWidth = 256;
+  localparam int unsigned FllSumWidth = 50;
+  localparam int unsigned FllCountWidth = 5;
 
   // Unit latencies
   localparam logic [StepWidth-1:0] CordicLatency = 6'd17;
@@ -62,6 +64,7 @@ package mgb_loop_pkg;
   // Register steps between unit operations
   localparam logic [StepWidth-1:0] StepContinuity = 6'd3;
   localparam logic [StepWidth-1:0] StepShortGains = 6'd4;
+  localparam logic [StepWidth-1:0] StepFllWindow = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityLow = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityHigh = 6'd5;
   localparam logic [StepWidth-1:0] StepLockPower = 6'd15;
@@ -128,7 +131,10 @@ package mgb_loop_pkg;
 
   // Word 1: tracking status
   typedef struct packed {
-    logic [111:0]                      reserved;
+    logic [6:0]                        reserved;
+    logic [FllCountWidth-1:0]          fll_count;
+    logic signed [FllSumWidth-1:0]     dot_sum;
+    logic signed [FllSumWidth-1:0]     cross_sum;
     logic [mgb_pkg::IntCountWidth-1:0] next_length;
     logic [LevelWidth-1:0]             cn0;
     logic signed [31:0]                bit_sum;
@@ -172,6 +178,8 @@ package mgb_loop_pkg;
 
   // Profile fields
   typedef struct packed {
+    logic [2:0]  fll_window;
+    logic        fll_gate;
     logic        fll_wide;
     logic [3:0]  cn0_hysteresis;
     logic [7:0]  cn0_threshold;
@@ -210,6 +218,8 @@ package mgb_loop_pkg;
     fields.lock_shift = profile.word[4][17:15];
     fields.lock_fraction = profile.word[4][23:18];
     fields.fll_wide = profile.word[4][24];
+    fields.fll_gate = profile.word[4][25];
+    fields.fll_window = profile.word[4][28:26];
     fields.time_offset = profile.word[5][15:0];
     fields.cn0_threshold = profile.word[5][23:16];
     fields.cn0_hysteresis = profile.word[5][27:24];
