@@ -27,6 +27,19 @@ uint32_t mantissa_of(uint64_t d, int position) {
 
 // ---------------------------------------------------------------- arithmetic units
 
+double digamma(double x) {
+  // recurrence up to 10, then the asymptotic series
+  double result = 0.0;
+  while (x < 10.0) {
+    result -= 1.0 / x;
+    x += 1.0;
+  }
+  const double inv = 1.0 / x;
+  const double inv2 = inv * inv;
+  return result + std::log(x) - 0.5 * inv -
+         inv2 * (1.0 / 12.0 - inv2 * (1.0 / 120.0 - inv2 * (1.0 / 252.0 - inv2 / 240.0)));
+}
+
 int cordic_constant(int i) {
   return int(std::lround(65536.0 * std::atan(std::ldexp(1.0, -i)) / (2.0 * M_PI)));
 }
@@ -97,6 +110,13 @@ RecipResult recip_seed(uint64_t d) {
 int64_t recip_newton(uint32_t mantissa, uint32_t seed) {
   const int64_t e = mac(int64_t(mantissa), -int64_t(seed), int64_t(1) << 24, 8);
   return mac(int64_t(seed), e, 0, 15);
+}
+
+int window_bias(int w) {
+  if (w <= 0) return 0;
+  const double updates = double(1 << w);
+  const double bias = 2560.0 / std::log(10.0) * (std::log(updates / 2.0) - digamma((updates - 1.0) / 2.0));
+  return int(std::lround(bias));
 }
 
 int log_table(int k) { return int(std::lround(65536.0 * std::log2(1.0 + k / 64.0))); }
@@ -196,6 +216,12 @@ int64_t magnitude_bits(int64_t v) { return v < 0 ? -1 - v : v; }
 
 int32_t wrap32(int64_t v) { return int32_t(uint32_t(uint64_t(v))); }
 
+// extra shift of the integrator gains on a short integration, floor(log2(floor(3 N / 2)))
+int short_gain_shift(int n_periods) {
+  const int v = (3 * n_periods) / 2;
+  return v <= 1 ? 0 : bit_length(uint64_t(v)) - 1;
+}
+
 // a gain field applied to a discriminator, MAC(g.m, e << 8, g.s, c)
 int64_t gain(int m, int s, int e, int64_t c) { return mac(m, int64_t(e) * 256, c, s); }
 
@@ -250,17 +276,24 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int32_t ql = operand(item.beat[5] >> 32, p.tap_shift);
 
   // continuity
-  const bool continuous = s.period_valid && ((pi - s.period_index) & 0xffff) == n_periods;
+  // the length of this integration against the one the last command set
+  const int length = (pi - s.period_index) & 0xffff;
+  const bool continuous = s.period_valid && length == s.next_length;
+  const bool short_integration = continuous && length < n_periods;
+  const bool regular = continuous && length == n_periods;
   trace_.continuous = continuous;
+  trace_.short_integration = short_integration;
 
   // discriminators
-  int ep = (ip == 0 && qp == 0) ? 0 : cordic(ip, qp, false).angle;
+  const CordicResult prompt = cordic(ip, qp, false);
+  const int ep = (ip == 0 && qp == 0) ? 0 : prompt.angle;
+  const int64_t mp = prompt.magnitude;
   const int64_t cross = mac(-int64_t(s.prompt_q), ip, mac(s.prompt_i, qp, 0, 0), 0);
   const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, 0, 0), 0);
   const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
   const int k = std::max(0, bit_length(both) - 22);
   int ef = (cross == 0 && dot == 0) ? 0 : cordic(dot >> k, cross >> k, p.fll_wide).angle;
-  if (!(s.prompt_valid && continuous)) ef = 0;
+  if (!(s.prompt_valid && s.period_valid && length == n_periods)) ef = 0;
   const int64_t me = cordic(ie, qe, false).magnitude;
   const int64_t ml = cordic(il, ql, false).magnitude;
   const int64_t sum = me + ml;
@@ -282,7 +315,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   int position = 0;
   if (bits_on) {
     if (continuous) {
-      position = s.position + n_periods;
+      position = s.position + length;
       if (position >= p.bit_period) position -= p.bit_period;
     } else {
       for (int &bin : s.bins) bin = 0;
@@ -315,8 +348,10 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     // carrier and code filters
     const int64_t va = int64_t(uint64_t(s.vel) + uint64_t(s.acc));
     const int64_t fnew = gain(p.k1m, p.k1s, ep, s.vel);
-    const int64_t t1 = gain(p.k2m, p.k2s, ep, va);
-    const int64_t acc = gain(p.k3m, p.k3s, ep, s.acc);
+    // integrator gains of a short integration act over fewer periods
+    const int scale = short_integration ? short_gain_shift(n_periods) : 0;
+    const int64_t t1 = gain(p.k2m, std::min(63, p.k2s + scale), ep, va);
+    const int64_t acc = gain(p.k3m, std::min(63, p.k3s + 2 * scale), ep, s.acc);
     const int64_t vel = gain(p.kfm, p.kfs, ef, t1);
     const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
     const int64_t df = int64_t(f) - int64_t(s.fref);
@@ -324,7 +359,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     const int64_t aid1 = mac(p.am, df & 0xff, s.base, p.as);
     const int64_t aid2 = mac(p.am, df >> 8, aid1, (p.as - 8) & 63);
     const int64_t rnew = gain(p.c1m, p.c1s, d, aid2);
-    const int64_t base = gain(p.c2m, p.c2s, d, s.base);
+    const int64_t base = gain(p.c2m, std::min(63, p.c2s + scale), d, s.base);
     const uint32_t r = uint32_t(uint64_t(rnew) >> 16);
     s.vel = vel;
     s.acc = acc;
@@ -342,22 +377,25 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     s.fd = fd;
     s.pll_lock = lk >= 0;
 
-    // C/N0 window
-    if (!continuous) {
+    // C/N0 window on the prompt envelope, regular updates only
+    if (!regular) {
       s.asum = 0;
       s.psum = 0;
       s.count = 0;
+    } else {
+      s.asum = uint32_t(s.asum + uint32_t(mp));
+      s.psum = (s.psum + uint64_t(nbp)) & ((uint64_t(1) << 40) - 1);
+      s.count = (s.count + 1) & 0xff;
     }
-    s.asum = uint32_t(s.asum + uint32_t(ip < 0 ? -ip : ip));
-    s.psum = (s.psum + uint64_t(nbp)) & ((uint64_t(1) << 40) - 1);
-    s.count = (s.count + 1) & 0xff;
-    if (s.count == (1 << p.cn0_window)) {
-      const int64_t a = int64_t(s.asum >> p.cn0_window);
-      const int64_t pw = int64_t(s.psum >> p.cn0_window);
-      const int64_t ps = mac(a, a, 0, 16);
-      const int64_t pn = mac(a, -a, pw, 16);
+    if (regular && s.count == (1 << p.cn0_window)) {
+      const int w = p.cn0_window;
+      const int64_t a = int64_t(s.asum >> w);
+      const int64_t u = int64_t((s.psum << 1) >> w);
+      const int64_t g = mac(a, kEnvelopeGain, 0, 24);
+      const int64_t ps = mac(g, g, -u, 15);
+      const int64_t pn = mac(g, -g, 2 * u, 15);
       int64_t cn0 = int64_t(log_level(uint64_t(std::max<int64_t>(ps, 1))).level) -
-                    log_level(uint64_t(std::max<int64_t>(pn, 1))).level + p.t_offset;
+                    log_level(uint64_t(std::max<int64_t>(pn, 1))).level + p.t_offset - window_bias(w);
       cn0 = std::min<int64_t>(65535, std::max<int64_t>(0, cn0));
       s.cn0 = int(cn0);
       s.asum = 0;
@@ -373,6 +411,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
     // bit synchronization histogram
     bool declared = false;
+    const bool sync_before = s.sync;
     if (bits_on && continuous && s.prompt_valid && lock_before && !s.sync) {
       if ((s.prompt_i < 0) != (ip < 0)) {
         int &bin = s.bins[old_position];
@@ -401,6 +440,11 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
       if (delta == 0) delta = p.bit_period;
       out.command.align = true;
       out.command.int_count = ((delta - 1) % n_periods) + 1;
+    } else if (bits_on && n_periods > 1 && s.pll_lock && !sync_before) {
+      // edge search on one-period integrations
+      out.command.align = true;
+      out.command.int_count = 1;
+      trace_.search = true;
     }
 
     s.prompt_i = ip;
@@ -437,6 +481,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   }
   s.period_index = pi;
   s.period_valid = true;
+  s.next_length = (out.command.has_command && out.command.align) ? out.command.int_count : n_periods;
 }
 
 uint64_t Loop::status_of(const LoopState &s) {
