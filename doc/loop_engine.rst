@@ -81,7 +81,12 @@ cross and dot products of the FLL window so far with their pair count
 
 so ``CROSS = SC + iO qP - qO iP`` and ``DOT = SD + iO iP + qO qP``. An
 update is *measured* when the stored prompt is valid and the dump is
-continuous (see `Period index and continuity`_). A measured update adds
+continuous (see `Period index and continuity`_), so one-period search
+integrations are measured too. A pair of integrations of different
+lengths (at the start and end of a search, and at a realignment) measures
+the advance between their centres, which are not ``N`` periods apart. The
+FLL takes that error as it comes. It is gated off in lock, which is where
+searches and realignments happen, in a profile that sets ``fll_gate``. A measured update adds
 its pair to the window, ``J' = J + 1``. When ``J'`` reaches the window
 ``M = 2^fll_window`` the window ends: the angle of ``(DOT, CROSS)`` is
 ``eF`` and ``SC``, ``SD`` and ``J`` restart from zero. Otherwise ``eF = 0``
@@ -301,8 +306,9 @@ w     0     1     2     3     4     5     6     7
 B     0     2183  730   315   148   72    35    17
 ====  ====  ====  ====  ====  ====  ====  ====  ====
 
-A window of one update (``w = 0``) has no noise estimate and gives no
-useful ``CN0``.
+A window of one update (``w = 0``) runs the same rules with ``B[0] = 0``,
+but its ``PN`` is only the rounding of one update, so its ``CN0`` is of no
+use.
 
 **Accuracy.** The error of one window's estimate, from ``make
 cn0-study`` (2,000 windows for each entry, prompts with the specified
@@ -319,6 +325,17 @@ standard deviation in dB, for a window of 32 updates:
 10           +0.16, 1.18   -0.00, 1.12   +0.04, 1.11   +0.00, 1.13   -0.07, 1.10
 20           +0.06, 1.18   +0.01, 1.16   -0.02, 1.14   +0.03, 1.10   -0.04, 1.13
 ===========  ============  ============  ============  ============  ============
+
+**Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
+correlator's losses: the three-level carrier table, the sample
+quantization and the code offset of the prompt), the estimate's bias is
+within 0.7 dB for 35 to 50 dB-Hz and every integration length of the
+table, and within 3 dB at 30 dB-Hz, for windows of 32 or more updates. A
+test that averages ``K`` windows allows three times the spread over
+``sqrt(K)`` on top of that, and a single window lies within its bias in
+the table plus or minus four times its spread. Amplitude wander, such as
+the code offset moving under the DLL's noise, counts as noise (see
+below), so a test states the wander its prompt has.
 
 The spread falls as ``1 / sqrt(W)``: a window of 8 updates gives 2.4 to
 3.0 dB, one of 128 updates 0.55 to 0.7 dB, with the same bias. The bias
@@ -353,8 +370,8 @@ not continuous gets ``pos' = 0`` and clears the histogram, the sync flag,
 the bit edge and the data-bit fields.
 
 **Search.** A full update searches when bit synchronization is on,
-``N > 1``, the PLL lock flag it computes is set and it does not declare
-sync and the channel is not in sync. Its command has ``align = 1`` and
+``N > 1``, the PLL lock flag it computes is set and the sync flag it
+stores is clear (it neither declares sync nor finds the channel in sync). Its command has ``align = 1`` and
 ``int_count = 1``, so the channel's next integration is one code period
 long. When the PLL lock flag is clear, or after a short path, the command
 has ``align = 0`` and the channel returns to ``N``-period integrations.
@@ -474,14 +491,15 @@ Word  Bits      Field
 1     119:88    bit sum
 1     135:120   ``CN0``
 1     143:136   ``E``, length of the next integration
+1     193:144   ``SC``, FLL cross sum (signed)
+1     243:194   ``SD``, FLL dot sum (signed)
+1     248:244   ``J``, FLL pair count
 2     31:0      ``FD``
 2     63:32     ``FP``
 2     95:64     ``ASUM``
 2     135:96    ``PSUM``
 2     143:136   ``COUNT``
-2     193:144   ``SC``, FLL cross sum (signed)
-2     243:194   ``SD``, FLL dot sum (signed)
-2     248:244   ``J``, FLL pair count
+
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
 ====  ========  =======================================================
 
@@ -617,27 +635,29 @@ about 64 Hz each time. Software switches a channel from this profile to
 the tracking one with a commit.
 
 **Pull-in.** The acquisition hands over a carrier within half a bin
-(250 Hz) and a code phase within half a lag (a quarter chip) of the truth. ``make pull-in-study`` runs
-the loops on such starts in floating point (200 trials for each start of
--250, -240, -150, +150, +240 and +250 Hz, code errors up to a quarter
-chip, data bits at random edges, 40 dB-Hz, 1 ms integrations, lock
-filter shift 4 and lock fraction 38). It compares the folded and the wide
-FLL on single pairs with the windowed and gated one of the example. With a
-15 Hz second-order PLL and the example's FLL, every trial reached a PLL
-lock that lasted, 95% of them within 410 ms and all within 890 ms. With
-an 18 Hz third-order PLL, 95% locked within 780 ms and all within
-1,570 ms. In every trial the loop held the carrier within 25 Hz after a
-switch to the tracking profile (no FLL) 100 ms after the lock. The folded
-FLL stalls at the edge of its range (at +-250 Hz, 9% of third-order
-trials never lock, and about half of the others lose the carrier after the
-switch, having locked on a false frequency), and the wide FLL on single
-pairs is kicked by every bit change and holds a lock in only 20 to 30% of
-trials.
+(250 Hz) and a code phase within half a lag (a quarter chip) of the truth.
+``make pull-in-study`` runs the loops on such starts in floating point
+(200 trials for each start of -250, -240, -150, +150, +240 and +250 Hz,
+code errors up to a quarter chip, data bits at random edges, 40 dB-Hz,
+1 ms integrations, lock filter shift 4 and lock fraction 38, 2 s per
+trial). It compares the folded and the wide FLL on single pairs with the
+windowed one, with and without the gate. With the example's windowed and
+gated FLL and a 15 Hz second-order PLL, every trial reached a PLL lock
+that lasted, 95% of them within 390 ms and all within 820 ms. With an
+18 Hz third-order PLL, 95% locked within 890 ms and all within 1,900 ms.
+In every trial the loop held the carrier within 25 Hz after a switch to
+the tracking profile (no FLL) 100 ms after the lock. The folded FLL
+stalls at the edge of its range: from 240 and 250 Hz it takes up to 2 s,
+and between a quarter and a half of those trials lose the carrier after
+the switch, having locked on a false frequency. The wide FLL on single
+pairs is kicked by every bit change and gives a lasting lock in only 25
+to 37% of trials, and the windowed one without the gate keeps enough
+noise in lock to take 1 to 2 s.
 
 So with data bits at 40 dB-Hz, a channel started within half a bin and
 half a lag on the example's pull-in profile reaches PLL lock within 1 s
-with the second-order PLL and within 2 s with the third-order one, and it
-keeps the lock after a switch to the tracking profile.
+with the second-order PLL and within 2.5 s with the third-order one, and
+it keeps the lock after a switch to the tracking profile.
 
 Reset
 -----
