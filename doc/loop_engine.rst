@@ -117,8 +117,9 @@ error can reach half a 500 Hz bin.
 
 The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
 drops out of the FLL term, and it is applied once per window with its
-shift reduced by ``fll_window`` (``KF.s`` must be at least
-``fll_window``), so that the FLL's bandwidth does not depend on ``M``.
+shift reduced by ``fll_window``, so that the FLL's bandwidth does not
+depend on ``M``. A profile must have ``KF.s`` at least ``fll_window``.
+When it has not, the shift is taken as 0.
 With the profile's ``fll_gate`` bit set, the FLL term is dropped
 (``eF`` is not applied, though it is still reported) when the PLL lock
 flag computed by the same update is set. The FLL then pulls the carrier
@@ -168,7 +169,7 @@ VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of i
 FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
 T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
 ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
-VEL'    ``MAC(KF.m, eG << 8, KF.s - fll_window, T1)``                  new VEL
+VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - fll_window), T1)``          new VEL
 F       ``FNEW[47:16]``                                                 new carrier rate
 DF      ``F - FREF`` (33 bits, signed)                                  carrier change
 AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
