@@ -640,20 +640,20 @@ the tracking one with a commit.
 ``make pull-in-study`` runs the loops on such starts in floating point
 (200 trials for each start of -250, -240, -150, +150, +240 and +250 Hz,
 code errors up to a quarter chip, data bits at random edges, 40 dB-Hz,
-1 ms integrations, lock filter shift 4 and lock fraction 38, 2 s per
+1 ms integrations, lock filter shift 4 and lock fraction 38, 3 s per
 trial). It compares the folded and the wide FLL on single pairs with the
 windowed one, with and without the gate. With the example's windowed and
 gated FLL and a 15 Hz second-order PLL, every trial reached a PLL lock
-that lasted, 95% of them within 390 ms and all within 820 ms. With an
-18 Hz third-order PLL, 95% locked within 890 ms and all within 1,900 ms.
+that lasted, 95% of them within 380 ms and all within 790 ms. With an
+18 Hz third-order PLL, 95% locked within 850 ms and all within 1,940 ms.
 In every trial the loop held the carrier within 25 Hz after a switch to
 the tracking profile (no FLL) 100 ms after the lock. The folded FLL
-stalls at the edge of its range: from 240 and 250 Hz it takes up to 2 s,
-and between a quarter and a half of those trials lose the carrier after
-the switch, having locked on a false frequency. The wide FLL on single
-pairs is kicked by every bit change and gives a lasting lock in only 25
-to 37% of trials, and the windowed one without the gate keeps enough
-noise in lock to take 1 to 2 s.
+stalls at the edge of its range: from 240 and 250 Hz it takes up to
+2.6 s, and a quarter to a half of those trials lose the carrier after the
+switch, having locked on a false frequency. The wide FLL on single pairs
+is kicked by every bit change and gives a lasting lock in only 34 to 44%
+of trials, and the windowed one without the gate keeps enough noise in
+lock to take up to 2.6 s.
 
 So with data bits at 40 dB-Hz, a channel started within half a bin and
 half a lag on the example's pull-in profile reaches PLL lock within 1 s

@@ -25,7 +25,7 @@ def run(args, rng, start_hz, third, scheme):
     sigma = 1.0
     amplitude = sigma * np.sqrt(2.0 * 10.0 ** (args.cn0 / 10.0) * t)
     truth = start_hz + rng.uniform(-5.0, 5.0, trials)
-    code = rng.uniform(-0.25, 0.25, trials)
+    code = rng.uniform(-args.code, args.code, trials)
     velocity = np.zeros(trials)
     acceleration = np.zeros(trials)
     carrier = np.zeros(trials)
@@ -48,7 +48,7 @@ def run(args, rng, start_hz, third, scheme):
             bit = np.where(new_bit & (rng.random(trials) < 0.5), -bit, bit)
         span = (truth - carrier) * t
         mid = phase + 0.5 * span
-        gain = amplitude * np.sinc(span) * np.maximum(0.0, 1.0 - 2.0 * np.abs(code))
+        gain = amplitude * np.sinc(span) * (1.0 - np.abs(code))
         prompt = gain * bit * np.exp(1j * TWO_PI * mid)
         prompt += sigma * (rng.normal(size=trials) + 1j * rng.normal(size=trials))
         phase = phase + span
@@ -100,7 +100,7 @@ def run(args, rng, start_hz, third, scheme):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=200)
-    parser.add_argument("--steps", type=int, default=2000, help="1 ms updates per trial")
+    parser.add_argument("--steps", type=int, default=3000, help="1 ms updates per trial")
     parser.add_argument("--cn0", type=float, default=40.0)
     parser.add_argument("--pll", type=float, default=15.0)
     parser.add_argument("--pll-third", type=float, default=18.0)
@@ -109,6 +109,9 @@ def main():
     parser.add_argument("--switch", type=int, default=100,
                         help="ms of lock before the switch to tracking, 0 for none")
     parser.add_argument("--schemes", default="folded,wide,average,gated-wide,gated")
+    parser.add_argument("--orders", default="2,3")
+    parser.add_argument("--code", type=float, default=0.25, help="largest code error, chips")
+    parser.add_argument("--starts", default="-250,-240,-150,150,240,250")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -117,8 +120,8 @@ def main():
           f"{1 << args.window}")
     print("scheme   order  start Hz   locked  95% ms  worst ms  held after switch")
     for scheme in args.schemes.split(","):
-        for third in [False, True]:
-            for start in [-250.0, -240.0, -150.0, 150.0, 240.0, 250.0]:
+        for third in [order == "3" for order in args.orders.split(",")]:
+            for start in [float(value) for value in args.starts.split(",")]:
                 since, switched, lost = run(args, rng, start, third, scheme)
                 done = np.isfinite(since) | switched
                 p95 = np.percentile(np.where(done, since, 1e9), 95)
