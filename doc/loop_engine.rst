@@ -654,9 +654,17 @@ switch, having locked on a false frequency. The wide FLL on single pairs
 is kicked by every bit change and gives a lasting lock in only 34 to 44%
 of trials, and the windowed one without the gate keeps enough noise in
 lock to take up to 2.6 s.
+With code errors up to half a chip (``PULL_IN_ARGS="--schemes gated
+--code 0.5"``) the windowed and gated FLL locked every trial, 95% within
+420 ms and all within 690 ms with the second-order PLL, and 95% within
+850 ms and all within 1,710 ms with the third-order one. The study does
+not model the DLL's discriminator. It lets the code error decay with the
+time constant of a 2 Hz first-order DLL and takes the prompt's loss as
+``1 - |tau|`` for a code error ``tau`` in chips.
 
-So with data bits at 40 dB-Hz, a channel started within half a bin and
-half a lag on the example's pull-in profile reaches PLL lock within 1 s
+So with data bits at 40 dB-Hz, a channel started within half a bin of the
+carrier and half a chip of the code on the example's pull-in profile
+reaches PLL lock within 1 s
 with the second-order PLL and within 2.5 s with the third-order one, and
 it keeps the lock after a switch to the tracking profile.
 
