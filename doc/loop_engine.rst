@@ -218,8 +218,9 @@ Short path
 A short-path dump (invalid or truncated) updates no filter, lock filter,
 lock flag or C/N0 estimate. It:
 
-* clears the stored prompt's valid bit, so the next full update is a
-  PLL-only update (``eF = 0``) that stores a fresh FLL reference;
+* clears the stored prompt's valid bit and the FLL window (``SC``,
+  ``SD`` and ``J``), so the next full update is a PLL-only update
+  (``eF = 0``) that stores a fresh FLL reference;
 * stores the period index and advances or resets the bit position as any
   dump does;
 * restarts the C/N0 window (sums and count to zero);
