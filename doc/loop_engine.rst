@@ -729,6 +729,14 @@ Cycle  CORDIC               MAC                           Other
 42                                                        write word 0, next item
 =====  ===================  ============================  ==================
 
+The datapath selects the multiplier operands and the shift of each MAC
+operation in the cycle before the one listed, into registers in front of
+the MAC, so that no selection sits before the partial products. An
+operand that a unit delivers in that same cycle (the prompt angle at 21,
+the reciprocal seed at 24, ``Q0`` at 30 and ``D`` at 35) is taken from the
+unit's output. The addend is selected in the listed cycle. Neither moves
+any cycle of the table.
+
 The longest chain is the code loop: the early and late magnitudes (cycles
 2 to 20), the reciprocal (21 to 24), the Newton factor and ``Q0`` (25 to
 30), ``D`` (31 to 35) and ``RNEW`` (36 to 40). The carrier chain

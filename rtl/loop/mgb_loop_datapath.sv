@@ -188,15 +188,22 @@ module mgb_loop_datapath
   logic signed [AngleWidth-1:0] code_error;
   operand_t magnitude_difference;
   logic [ShiftWidth-1:0] recip_position;
-  logic [16:0] recip_mantissa;
   logic [15:0] recip_seed;
   accum_t newton;
-  accum_t quotient;
   accum_t fll_cross;
   accum_t fll_dot;
 
   // MAC
   logic mac_valid;
+  operand_t next_a;
+  operand_t next_b;
+  logic [ShiftWidth-1:0] next_shift;
+  prompt_t read_prompt_i;
+  logic signed [AngleWidth-1:0] phase_error_next;
+  logic signed [AngleWidth-1:0] code_error_next;
+  logic [16:0] recip_mantissa_next;
+  logic [15:0] recip_seed_next;
+  operand_t average_next;
   operand_t mac_a;
   operand_t mac_b;
   accum_t mac_c;
@@ -216,7 +223,6 @@ module mgb_loop_datapath
 
   // Lock detectors and C/N0
   logic [EnvelopeWidth-1:0] envelope;
-  operand_t average_q;
   accum_t twice_power;
   operand_t envelope_gain_q;
   logic signed [31:0] filtered_power_q;
@@ -238,7 +244,7 @@ module mgb_loop_datapath
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
       .mac_result_i         (mac_result),
-      .average_o            (average_q),
+      .average_o            (average_next),
       .twice_power_o        (twice_power),
       .filtered_power_o     (filtered_power_q),
       .filtered_difference_o(filtered_difference_q),
@@ -252,163 +258,226 @@ module mgb_loop_datapath
   // The FLL term is dropped in lock when the profile gates it
   assign fll_gated = profile_i.fll_gate && pll_lock_q;
 
-  // MAC issue
+  // The stored prompt straight from the RAM, in the step before the first MAC operation
+  assign read_prompt_i = rdata_i[PromptWidth-1:0];
+
+  // MAC issue. The multiplier operands and the shift are selected one step ahead into registers,
+  // so that no selection sits in front of the partial products. Operands that a unit delivers
+  // in that same step are taken from the unit's output.
   always_comb begin
     mac_valid = 1'b0;
-    mac_a = '0;
-    mac_b = '0;
     mac_c = '0;
-    mac_shift = '0;
     if (active) begin
       unique case (step_i)
         StepCross1: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'($signed(track_q.prompt_i));
-          mac_b = operand_t'(scaled_prompt_q);
           mac_c = accum_t'(track_q.cross_sum);
         end
         StepDot1: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'($signed(track_q.prompt_i));
-          mac_b = operand_t'(scaled_prompt_i);
           mac_c = accum_t'(track_q.dot_sum);
         end
         StepPowerI: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(scaled_prompt_i);
-          mac_b = operand_t'(scaled_prompt_i);
-          mac_shift = 6'd16;
         end
         StepCross: begin
           mac_valid = 1'b1;
-          mac_a = -operand_t'($signed(track_q.prompt_q));
-          mac_b = operand_t'(scaled_prompt_i);
           mac_c = mac_result;
         end
         StepDot: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'($signed(track_q.prompt_q));
-          mac_b = operand_t'(scaled_prompt_q);
           mac_c = mac_result;
         end
         StepPower: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(scaled_prompt_q);
-          mac_b = operand_t'(scaled_prompt_q);
-          mac_shift = 6'd16;
           mac_c = mac_result;
         end
         StepDifference: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(scaled_prompt_q);
-          mac_b = -operand_t'(scaled_prompt_q);
-          mac_shift = 6'd16;
           mac_c = power_i_q;
         end
         StepLock: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.lock_fraction});
-          mac_b = -operand_t'(filtered_power_q >>> 5);
           mac_c = (accum_t'(filtered_difference_q) >>> 5) <<< 6;
         end
         StepCarrier: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.pll_proportional.mantissa});
-          mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_proportional.shift;
           mac_c = filter_q.velocity;
         end
         StepEnvelopeGain: begin
           mac_valid = 1'b1;
-          mac_a = average_q;
-          mac_b = operand_t'(EnvelopeGain);
-          mac_shift = 6'd24;
         end
         StepIntegral: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
-          mac_b = gain_operand(phase_error);
-          mac_shift = integral_shift_q;
           mac_c = velocity_acceleration_q;
         end
         StepAcceleration: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.pll_acceleration.mantissa});
-          mac_b = gain_operand(phase_error);
-          mac_shift = acceleration_shift_q;
           mac_c = filter_q.acceleration;
         end
         StepNewton: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(recip_mantissa);
-          mac_b = -operand_t'(recip_seed);
-          mac_shift = 6'd8;
           mac_c = accum_t'(1) <<< 24;
         end
         StepQuotient: begin
           mac_valid = 1'b1;
-          mac_a = magnitude_difference;
-          mac_b = operand_t'(recip_seed);
-          mac_shift = 6'd15;
         end
         StepSignal: begin
           mac_valid = 1'b1;
-          mac_a = envelope_gain_q;
-          mac_b = envelope_gain_q;
-          mac_shift = 6'd15;
           mac_c = -twice_power;
         end
         StepNoise: begin
           mac_valid = 1'b1;
-          mac_a = envelope_gain_q;
-          mac_b = -envelope_gain_q;
-          mac_shift = 6'd15;
           mac_c = twice_power <<< 1;
         end
         StepAidLow: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(profile_i.ratio);
-          mac_b = operand_t'(carrier_change_q[7:0]);
-          mac_shift = profile_i.ratio_shift;
           mac_c = filter_q.code_base;
         end
         StepDiscriminator: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(quotient);
-          mac_b = operand_t'(newton);
-          mac_shift = recip_position + 6'd9;
         end
         StepAidHigh: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(profile_i.ratio);
-          mac_b = operand_t'(carrier_change_q >>> 8);
-          mac_shift = profile_i.ratio_shift - 6'd8;
           mac_c = mac_result;
         end
         StepVelocity: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.fll.mantissa});
-          mac_b = gain_operand(fll_gated ? '0 : frequency_error);
-          mac_shift = velocity_shift_q;
           mac_c = integral_q;
         end
         StepCode: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.dll_proportional.mantissa});
-          mac_b = gain_operand(code_error);
-          mac_shift = profile_i.dll_proportional.shift;
           mac_c = mac_result;
         end
         StepBase: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.dll_integral.mantissa});
-          mac_b = gain_operand(code_error);
-          mac_shift = base_shift_q;
           mac_c = filter_q.code_base;
         end
         default: ;
       endcase
     end
+  end
+
+  always_comb begin
+    next_a = '0;
+    next_b = '0;
+    next_shift = '0;
+    if (active) begin
+      unique case (step_i)
+        StepCross1 - 6'd1: begin
+          next_a = operand_t'(read_prompt_i);
+          next_b = operand_t'(scaled_prompt_q);
+        end
+        StepDot1 - 6'd1: begin
+          next_a = operand_t'($signed(track_q.prompt_i));
+          next_b = operand_t'(scaled_prompt_i);
+        end
+        StepPowerI - 6'd1: begin
+          next_a = operand_t'(scaled_prompt_i);
+          next_b = operand_t'(scaled_prompt_i);
+          next_shift = 6'd16;
+        end
+        StepCross - 6'd1: begin
+          next_a = -operand_t'($signed(track_q.prompt_q));
+          next_b = operand_t'(scaled_prompt_i);
+        end
+        StepDot - 6'd1: begin
+          next_a = operand_t'($signed(track_q.prompt_q));
+          next_b = operand_t'(scaled_prompt_q);
+        end
+        StepPower - 6'd1: begin
+          next_a = operand_t'(scaled_prompt_q);
+          next_b = operand_t'(scaled_prompt_q);
+          next_shift = 6'd16;
+        end
+        StepDifference - 6'd1: begin
+          next_a = operand_t'(scaled_prompt_q);
+          next_b = -operand_t'(scaled_prompt_q);
+          next_shift = 6'd16;
+        end
+        StepLock - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.lock_fraction});
+          next_b = -operand_t'(filtered_power_q >>> 5);
+        end
+        StepCarrier - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.pll_proportional.mantissa});
+          next_b = gain_operand(phase_error_next);
+          next_shift = profile_i.pll_proportional.shift;
+        end
+        StepEnvelopeGain - 6'd1: begin
+          next_a = average_next;
+          next_b = operand_t'(EnvelopeGain);
+          next_shift = 6'd24;
+        end
+        StepIntegral - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
+          next_b = gain_operand(phase_error);
+          next_shift = integral_shift_q;
+        end
+        StepAcceleration - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.pll_acceleration.mantissa});
+          next_b = gain_operand(phase_error);
+          next_shift = acceleration_shift_q;
+        end
+        StepNewton - 6'd1: begin
+          next_a = operand_t'(recip_mantissa_next);
+          next_b = -operand_t'(recip_seed_next);
+          next_shift = 6'd8;
+        end
+        StepQuotient - 6'd1: begin
+          next_a = magnitude_difference;
+          next_b = operand_t'(recip_seed);
+          next_shift = 6'd15;
+        end
+        StepSignal - 6'd1: begin
+          next_a = envelope_gain_q;
+          next_b = envelope_gain_q;
+          next_shift = 6'd15;
+        end
+        StepNoise - 6'd1: begin
+          next_a = envelope_gain_q;
+          next_b = -envelope_gain_q;
+          next_shift = 6'd15;
+        end
+        StepAidLow - 6'd1: begin
+          next_a = operand_t'(profile_i.ratio);
+          next_b = operand_t'(carrier_change_q[7:0]);
+          next_shift = profile_i.ratio_shift;
+        end
+        StepDiscriminator - 6'd1: begin
+          next_a = operand_t'(mac_result);
+          next_b = operand_t'(newton);
+          next_shift = recip_position + 6'd9;
+        end
+        StepAidHigh - 6'd1: begin
+          next_a = operand_t'(profile_i.ratio);
+          next_b = operand_t'(carrier_change_q >>> 8);
+          next_shift = profile_i.ratio_shift - 6'd8;
+        end
+        StepVelocity - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.fll.mantissa});
+          next_b = gain_operand(fll_gated ? '0 : frequency_error);
+          next_shift = velocity_shift_q;
+        end
+        StepCode - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.dll_proportional.mantissa});
+          next_b = gain_operand(code_error_next);
+          next_shift = profile_i.dll_proportional.shift;
+        end
+        StepBase - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.dll_integral.mantissa});
+          next_b = gain_operand(code_error);
+          next_shift = base_shift_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mac_a <= next_a;
+    mac_b <= next_b;
+    mac_shift <= next_shift;
   end
 
   mgb_loop_mac #(
@@ -443,14 +512,16 @@ module mgb_loop_datapath
       .prompt_q_o            (scaled_prompt_q),
       .envelope_o            (envelope),
       .phase_error_o         (phase_error),
+      .phase_error_next_o    (phase_error_next),
+      .code_error_next_o     (code_error_next),
+      .recip_mantissa_next_o (recip_mantissa_next),
+      .recip_seed_next_o     (recip_seed_next),
       .frequency_error_o     (frequency_error),
       .code_error_o          (code_error),
       .magnitude_difference_o(magnitude_difference),
       .recip_position_o      (recip_position),
-      .recip_mantissa_o      (recip_mantissa),
       .recip_seed_o          (recip_seed),
       .newton_o              (newton),
-      .quotient_o            (quotient),
       .cross_o               (fll_cross),
       .dot_o                 (fll_dot)
   );
@@ -460,10 +531,13 @@ module mgb_loop_datapath
     if (active) begin
       unique case (step_i)
         StepPowerI + MacLatency: power_i_q <= mac_result;
-        StepCarrier + MacLatency: carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
-        StepCarrierChange: begin
-          carrier_change_q <= (CarrierRateWidth + 1)'($signed(carrier_rate_q)) -
-              (CarrierRateWidth + 1)'($signed(filter_q.carrier_reference));
+        StepCarrier + MacLatency: begin
+          carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
+          carrier_change_q <= (CarrierRateWidth + 1)'($signed(
+              mac_result[RateFraction+:CarrierRateWidth]
+          )) - (CarrierRateWidth + 1)'($signed(
+              filter_q.carrier_reference
+          ));
         end
         StepAcceleration + MacLatency: acceleration_q <= mac_result;
         StepIntegral + MacLatency: integral_q <= mac_result;
@@ -607,8 +681,7 @@ module mgb_loop_datapath
 
   logic unused;
   assign unused = ^{mac_out_valid, mac_tag, fll_cross[AccumWidth-1:FllSumWidth],
-                    fll_dot[AccumWidth-1:FllSumWidth], quotient[AccumWidth-1:OperandWidth],
-                    newton[AccumWidth-1:OperandWidth], histogram_q.reserved};
+                    fll_dot[AccumWidth-1:FllSumWidth],                     newton[AccumWidth-1:OperandWidth], histogram_q.reserved};
 
 `ifndef SYNTHESIS
   // Assertions
@@ -616,7 +689,7 @@ module mgb_loop_datapath
                    active && step_i == StepCross + MacLatency |->
                    mac_out_valid && mac_tag == 8'(StepCross));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == StepCarrierChange |->
+                   active && step_i == StepEnvelopeGain + MacLatency |->
                    mac_out_valid && mac_tag == 8'(StepEnvelopeGain));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == StepSignal + MacLatency |->

@@ -37,14 +37,16 @@ module mgb_loop_discriminator
 
     // Discriminators and the normalization operands
     output logic signed [AngleWidth-1:0] phase_error_o,
+    output logic signed [AngleWidth-1:0] phase_error_next_o,
+    output logic signed [AngleWidth-1:0] code_error_next_o,
+    output logic [16:0] recip_mantissa_next_o,
+    output logic [15:0] recip_seed_next_o,
     output logic signed [AngleWidth-1:0] frequency_error_o,
     output logic signed [AngleWidth-1:0] code_error_o,
     output logic signed [OperandWidth-1:0] magnitude_difference_o,
     output logic [ShiftWidth-1:0] recip_position_o,
-    output logic [16:0] recip_mantissa_o,
     output logic [15:0] recip_seed_o,
     output logic signed [AccumWidth-1:0] newton_o,
-    output logic signed [AccumWidth-1:0] quotient_o,
     output logic signed [AccumWidth-1:0] cross_o,
     output logic signed [AccumWidth-1:0] dot_o
 );
@@ -228,10 +230,8 @@ module mgb_loop_discriminator
   logic signed [AngleWidth-1:0] code_error_q;
   logic recip_zero_q;
   logic [ShiftWidth-1:0] recip_position_q;
-  logic [16:0] recip_mantissa_q;
   logic [15:0] recip_seed_q;
   accum_t newton_q;
-  accum_t quotient_q;
 
   always_ff @(posedge clk_i) begin
     if (active) begin
@@ -249,11 +249,9 @@ module mgb_loop_discriminator
         StepRecip + RecipLatency: begin
           recip_zero_q <= recip_zero;
           recip_position_q <= recip_position;
-          recip_mantissa_q <= recip_mantissa;
           recip_seed_q <= recip_seed;
         end
         StepNewton + MacLatency: newton_q <= mac_result_i;
-        StepQuotient + MacLatency: quotient_q <= mac_result_i;
         StepCordicFrequency + CordicLatency: begin
           frequency_error_q <= (frequency_zero_q || !fll_end_i) ? '0 : cordic_angle;
         end
@@ -269,14 +267,18 @@ module mgb_loop_discriminator
   assign cross_o = cross_q;
   assign dot_o = dot_q;
   assign phase_error_o = phase_error_q;
+
+  // The same results in the step they leave their units, for the MAC's operand registers
+  assign phase_error_next_o = prompt_zero_q ? '0 : cordic_angle;
+  assign code_error_next_o = recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
+  assign recip_mantissa_next_o = recip_mantissa;
+  assign recip_seed_next_o = recip_seed;
   assign frequency_error_o = frequency_error_q;
   assign code_error_o = code_error_q;
   assign magnitude_difference_o = magnitude_difference_q;
   assign recip_position_o = recip_position_q;
-  assign recip_mantissa_o = recip_mantissa_q;
   assign recip_seed_o = recip_seed_q;
   assign newton_o = newton_q;
-  assign quotient_o = quotient_q;
 
   logic unused;
   assign unused = ^{cordic_out_valid, cordic_tag, recip_out_valid, recip_tag};

@@ -71,7 +71,6 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepLockDifference = 6'd16;
   localparam logic [StepWidth-1:0] StepWindow = 6'd21;
   localparam logic [StepWidth-1:0] StepAverage = 6'd22;
-  localparam logic [StepWidth-1:0] StepCarrierChange = 6'd27;
 
   // Bit synchronization
   localparam logic [StepWidth-1:0] StepPosition = 6'd6;

@@ -53,7 +53,6 @@ module mgb_loop_power
   logic [SumWidth-1:0] amplitude_sum_q;
   logic [CountWidth-1:0] count_q;
   logic window_end_q;
-  logic signed [OperandWidth-1:0] average_q;
   logic [PowerSumWidth-1:0] power_sum_q;
   logic [PowerSumWidth:0] twice_power_q;
 
@@ -66,8 +65,7 @@ module mgb_loop_power
       count_q <= (restart ? '0 : power_i.count) + 1'b1;
     end
     if (run_i && step_i == StepAverage) begin
-      window_end_q <= !short_i && regular_i && count_q == (CountWidth'(1) << profile_i.cn0_window);
-      average_q <= OperandWidth'(amplitude_sum_q >> profile_i.cn0_window);
+      window_end_q  <= !short_i && regular_i && count_q == (CountWidth'(1) << profile_i.cn0_window);
       twice_power_q <= {power_sum_q, 1'b0} >> profile_i.cn0_window;
     end
   end
@@ -103,7 +101,8 @@ module mgb_loop_power
     end
   end
 
-  assign average_o = average_q;
+  // The mean envelope goes to the MAC's operand register in the step it is formed
+  assign average_o = OperandWidth'(amplitude_sum_q >> profile_i.cn0_window);
   assign twice_power_o = AccumWidth'(twice_power_q);
   assign filtered_power_o = filtered_power_q;
   assign filtered_difference_o = filtered_difference_q;
