@@ -198,9 +198,11 @@ module mgb_loop_bitsync
     end
   end
 
-  // Realignment count
+  // Realignment count, the distance to the edge registered ahead of the modulo steps
   logic signed [PositionWidth+1:0] edge_distance;
   logic [PositionWidth-1:0] delta;
+  logic [PositionWidth-1:0] delta_q;
+  logic declare_q;
   logic [WideWidth-1:0] remainder;
 
   assign edge_distance = (PositionWidth + 2)'(s2_edge_q) - (PositionWidth + 2)'(s2_position_q);
@@ -215,8 +217,15 @@ module mgb_loop_bitsync
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (run_i && step_i == StepRealign) begin
+      delta_q   <= delta;
+      declare_q <= s2_declare_q;
+    end
+  end
+
   always_comb begin
-    remainder = WideWidth'(delta) - 1'b1;
+    remainder = WideWidth'(delta_q) - 1'b1;
     for (int k = RemainderSteps - 1; k >= 0; k--) begin
       if (remainder >= (WideWidth'(int_periods_i) << k)) begin
         remainder = remainder - (WideWidth'(int_periods_i) << k);
@@ -225,9 +234,9 @@ module mgb_loop_bitsync
   end
 
   always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepRealign) begin
-      align_o <= s2_declare_q;
-      int_count_o <= s2_declare_q ? IntCountWidth'(remainder) + 1'b1 : '0;
+    if (run_i && step_i == StepRealignCount) begin
+      align_o <= declare_q;
+      int_count_o <= declare_q ? IntCountWidth'(remainder) + 1'b1 : '0;
     end
   end
 
@@ -236,7 +245,7 @@ module mgb_loop_bitsync
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepBits && s2_sync_q |-> s2_keep_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_i && step_i == StepRealign && s2_declare_q |->
+                   run_i && step_i == StepRealignCount && declare_q |->
                    remainder < WideWidth'(int_periods_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepPosition && keep && position_i < bit_period_i |->

@@ -77,6 +77,7 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepDecide = 6'd7;
   localparam logic [StepWidth-1:0] StepBits = 6'd8;
   localparam logic [StepWidth-1:0] StepRealign = 6'd9;
+  localparam logic [StepWidth-1:0] StepRealignCount = 6'd10;
 
   // Logarithms, straight from the MAC results
   localparam logic [StepWidth-1:0] StepLogSignal = StepSignal + MacLatency;
