@@ -285,10 +285,13 @@ When ``COUNT'`` reaches ``W`` the window closes:
   CORDIC gain ``K = 1.6467602``
 * ``PS = MAC(G, G, 15, -U)``, twice the signal power
 * ``PN = MAC(G, -G, 15, 2 U)``, twice the noise power
-* ``CN0 = clamp(L(max(PS, 1)) - L(max(PN, 1)) + t_offset - B[w], 0, 65535)``
+* ``Q = L(max(PS, 1)) - L(max(PN, 1))``, the ratio of the two in 1/256 dB
+* ``CN0 = 0`` when ``Q < 320``, and otherwise
+  ``CN0 = clamp(Q - C[(Q - 320) >> 5] + t_offset - B[w], 0, 65535)``
 
 where ``L`` is the logarithm unit (1/256 dB), ``t_offset`` is the
-profile's ``-10 log10 T`` in the same units and ``B`` is the table below.
+profile's ``-10 log10 T`` in the same units, ``B`` is the table below and
+``C`` is the envelope correction, taken as 0 past its last entry.
 ``CN0`` is in units of 1/256 dB-Hz. The sums and the count then restart
 from zero and the code lock flag is updated. Between windows ``CN0`` keeps
 its last value, and it is 0 after a loop-init.
@@ -296,7 +299,19 @@ its last value, and it is 0 after a loop-init.
 With the envelope ``M`` and the mean power ``P`` of a window, the
 envelope's spread ``P - M^2`` only holds the noise along the signal, half
 of the noise power. So the noise power is ``2 (P - M^2)`` and the signal
-power is ``P`` less that, which is ``2 M^2 - P``. The noise estimate of a
+power is ``P`` less that, which is ``2 M^2 - P``. That holds at a high
+signal-to-noise ratio. Nearer the noise the envelope of signal plus noise
+reads high (it is Rice distributed), and with noise alone ``Q`` tends to
+1.24 dB (``M^2 = (pi / 4) P``). The correction ``C`` undoes this: with the
+prompt's true signal-to-noise ratio ``rho``, the mean envelope gives
+``Q(rho) = 10 log10((2 r - 1) / (2 (1 - r)))``, where
+``r = (pi / 4) e^(-rho) ((1 + rho) I0(rho / 2) + rho I1(rho / 2))^2 / (1 + rho)``
+and ``I0``, ``I1`` are modified Bessel functions. Entry ``k`` of ``C``
+(128 entries of 12 bits) is ``Q - 10 log10(rho)`` in 1/256 dB at the
+middle of the step, ``Q = (320 + 32 k + 16) / 256`` dB, so the steps are
+1/8 dB wide from 1.25 dB on. The entries fall from 2362 to 6. They are
+generated with the other tables by ``rtl/loop/gen_loop_tables.py`` into
+``EnvelopeCorrection``. The noise estimate of a
 window has ``W - 1`` degrees of freedom, and ``B[w]`` takes out the mean
 of its logarithm at high C/N0,
 ``B[w] = round(2560 / ln 10 * (ln(W / 2) - psi((W - 1) / 2)))`` with the
@@ -320,34 +335,41 @@ standard deviation in dB, for a window of 32 updates:
 ===========  ============  ============  ============  ============  ============
 ``N`` (ms)   30 dB-Hz      35 dB-Hz      40 dB-Hz      45 dB-Hz      50 dB-Hz
 ===========  ============  ============  ============  ============  ============
-1            +2.56, 1.39   +0.61, 1.32   +0.13, 1.23   +0.03, 1.17   -0.05, 1.13
-2            +1.13, 1.34   +0.22, 1.26   +0.04, 1.13   +0.02, 1.15   -0.02, 1.12
-4            +0.42, 1.32   +0.13, 1.22   +0.07, 1.14   -0.07, 1.14   -0.03, 1.12
-5            +0.30, 1.31   +0.06, 1.19   -0.04, 1.12   +0.01, 1.16   +0.03, 1.13
-10           +0.16, 1.18   -0.00, 1.12   +0.04, 1.11   +0.00, 1.13   -0.07, 1.10
-20           +0.06, 1.18   +0.01, 1.16   -0.02, 1.14   +0.03, 1.10   -0.04, 1.13
+1            -3.32, 10.31  -0.09, 1.89   +0.00, 1.28   -0.05, 1.16   +0.02, 1.11
+2            -0.50, 3.78   +0.01, 1.38   -0.02, 1.18   -0.00, 1.14   +0.01, 1.14
+4            -0.10, 1.56   -0.02, 1.24   -0.00, 1.16   -0.01, 1.14   -0.07, 1.10
+5            +0.00, 1.44   +0.03, 1.17   -0.03, 1.12   +0.03, 1.10   -0.01, 1.13
+10           +0.00, 1.27   -0.01, 1.18   -0.02, 1.15   +0.03, 1.10   -0.04, 1.13
+20           -0.04, 1.15   +0.05, 1.13   +0.04, 1.18   -0.01, 1.12   -0.05, 1.12
 ===========  ============  ============  ============  ============  ============
+
+The spread falls as ``1 / sqrt(W)`` where the prompt is well above the
+noise: a window of 8 updates gives 2.4 to 2.7 dB there, one of 128 updates
+0.54 to 0.65 dB. At 30 dB-Hz and 1 or 2 ms the signal-to-noise ratio of
+one integration is 0 or 3 dB, and a window of 32 updates often cannot tell
+the signal from noise. Some windows then read 0, hence the large spread
+(with 128 updates, 1 ms gives -0.81 and 4.91 dB). With noise alone (``make
+cn0-study CN0_ARGS=--floor``), about 40% of the windows read 0 at every
+length. At 1 ms the median of the others is 25.6 dB-Hz and 7% of all
+windows reach 32 dB-Hz, at 2 ms 0.3% do, and from 4 ms on none reaches
+30 dB-Hz. A code-lock threshold for 1 ms integrations and 32-update windows
+should therefore be 32 dB-Hz or more. A residual phase error of 15 degrees
+rms (``CN0_ARGS="--phase 15"``) moves no entry by more than 0.05 dB.
+Amplitude wander from one integration to the next does count as noise:
+1% rms (``CN0_ARGS="--amplitude 0.01"``) takes 0.1 to 0.4 dB off at 45
+and 50 dB-Hz up to 5 ms, and 1.5 dB at 50 dB-Hz and 20 ms.
 
 **Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
 correlator's losses: the three-level carrier table, the sample
 quantization and the code offset of the prompt), the estimate's bias is
-within 0.7 dB for 35 to 50 dB-Hz and every integration length of the
-table, and within 3 dB at 30 dB-Hz, for windows of 32 or more updates. A
-test that averages ``K`` windows allows three times the spread over
-``sqrt(K)`` on top of that, and a single window lies within its bias in
-the table plus or minus four times its spread. Amplitude wander, such as
-the code offset moving under the DLL's noise, counts as noise (see
-below), so a test states the wander its prompt has.
-
-The spread falls as ``1 / sqrt(W)``: a window of 8 updates gives 2.4 to
-3.0 dB, one of 128 updates 0.55 to 0.7 dB, with the same bias. The bias
-at 30 dB-Hz and short integrations comes from the envelope of a signal
-near the noise, which reads high. A residual phase error of 15 degrees
-rms (``make cn0-study CN0_ARGS="--phase 15"``) moves no entry by more
-than 0.02 dB. Amplitude wander from one integration to the next does
-count as noise: 1% rms (``CN0_ARGS="--amplitude 0.01"``) takes 0.1 to
-0.4 dB off at 45 and 50 dB-Hz up to 5 ms, and 1.5 dB at 50 dB-Hz and
-20 ms.
+within 0.3 dB for 35 to 50 dB-Hz and every integration length of the
+table, and within 0.6 dB at 30 dB-Hz from 2 ms on, for windows of 32 or
+more updates. At 30 dB-Hz and 1 ms there is no such bound. A test that
+averages ``K`` windows allows three times the spread over ``sqrt(K)`` on
+top of that, and a single window lies within its bias in the table plus
+or minus four times its spread. Amplitude wander, such as the code offset
+moving under the DLL's noise, counts as noise (see above), so a test
+states the wander its prompt has.
 
 Bit synchronization and data bits
 ---------------------------------
@@ -725,8 +747,8 @@ Cycle  CORDIC               MAC                           Other
 36                          ``RNEW``
 37                          ``BASE'``
 38-39                                                     write words 3, 2
-41                                                        ``cmd_valid_o``, write word 1
-42                                                        write word 0, next item
+41                                                        ``cmd_valid_o``, write word 0, correct ``CN0``
+42                                                        write word 1, next item
 =====  ===================  ============================  ==================
 
 The datapath selects the multiplier operands and the shift of each MAC
@@ -971,7 +993,8 @@ found by evaluating every mantissa at every position.
 Tables
 ~~~~~~
 
-The constants ``A_i``, ``S``, ``T`` and ``K`` are generated by
+The constants ``A_i``, ``S``, ``T`` and ``K``, and the C/N0 envelope
+correction ``C``, are generated by
 ``rtl/loop/gen_loop_tables.py`` into the package ``mgb_loop_tables_pkg``
 (``rtl/loop/mgb_loop_tables_pkg.sv``), which is committed with the script
 and must be compiled ahead of the units. The script with ``--check``

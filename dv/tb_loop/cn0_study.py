@@ -2,8 +2,15 @@
 """Bias and spread of the loop engine's C/N0 estimate after one window."""
 
 import argparse
+import pathlib
+import sys
 
 import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "rtl" / "loop"))
+import gen_loop_tables  # noqa: E402
+
+CORRECTION = gen_loop_tables.envelope_corrections()
 
 CORDIC_GAIN = float(np.prod(np.sqrt(1.0 + 2.0 ** (-2.0 * np.arange(16)))))
 ENVELOPE_GAIN = 14408027
@@ -68,7 +75,11 @@ def estimate_envelope(i, q, window, t_offset):
     scaled = mac(amplitude, ENVELOPE_GAIN, 24, 0)
     signal = mac(scaled, scaled, 15, -twice_power)
     noise = mac(scaled, -scaled, 15, twice_power << 1)
-    return np.clip(level(signal) - level(noise) + t_offset - WINDOW_BIAS[window], 0, 65535)
+    raw = level(signal) - level(noise)
+    step = np.clip((raw - gen_loop_tables.CORRECTION_START) >> 5, 0, len(CORRECTION))
+    correction = np.append(np.array(CORRECTION), 0)[step]
+    estimate = np.clip(raw - correction + t_offset - WINDOW_BIAS[window], 0, 65535)
+    return np.where(raw < gen_loop_tables.CORRECTION_START, 0, estimate)
 
 
 def estimate_inphase(i, q, window, t_offset):
@@ -90,6 +101,8 @@ def main():
     parser.add_argument("--phase", type=float, default=0.0, help="residual phase, rms degrees")
     parser.add_argument("--amplitude", type=float, default=0.0, help="amplitude wander, rms fraction")
     parser.add_argument("--inphase", action="store_true", help="study the in-phase estimator")
+    parser.add_argument("--floor", action="store_true",
+                        help="add a column of noise alone, as the estimate's mean and spread in dB-Hz")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     check_constants()
@@ -101,15 +114,17 @@ def main():
           f"phase {args.phase:g} deg rms, amplitude {args.amplitude:g} rms, "
           f"{'in-phase' if args.inphase else 'envelope'} estimator")
     print("bias and spread (mean and standard deviation of the error) in dB")
-    cn0s = [30.0, 35.0, 40.0, 45.0, 50.0]
-    print("N (ms) " + "".join(f"  {c:>4.0f} dB-Hz    " for c in cn0s))
+    cn0s = [-100.0, 30.0, 35.0, 40.0, 45.0, 50.0] if args.floor else [30.0, 35.0, 40.0, 45.0, 50.0]
+    print("N (ms) " + "".join(f"  {c:>4.0f} dB-Hz    " if c > 0 else "  noise alone    "
+                              for c in cn0s))
     for periods in [1, 2, 4, 5, 10, 20]:
         t_offset = int(np.floor(-10.0 * np.log10(1.0e-3 * periods) * 256.0 + 0.5))
         row = f"{periods:>6} "
         for cn0 in cn0s:
             i, q = integrations(rng, args.trials, updates, cn0, periods, args.sigma,
                                 np.radians(args.phase), args.amplitude)
-            error = estimator(i, q, args.window, t_offset) / 256.0 - cn0
+            estimate = estimator(i, q, args.window, t_offset) / 256.0
+            error = estimate - (0.0 if cn0 < 0 else cn0)
             row += f"  {error.mean():+6.2f} {error.std():5.2f}  "
         print(row)
 

@@ -12,6 +12,9 @@ import sys
 
 CORDIC_ITERATIONS = 16
 SEGMENTS = 64
+CORRECTION_START = 320
+CORRECTION_STEP = 32
+CORRECTION_STEPS = 128
 LOG_SCALE_SHIFT = 26
 PACKAGE = pathlib.Path(__file__).with_name("mgb_loop_tables_pkg.sv")
 
@@ -79,6 +82,34 @@ def figures(seeds, points, scale):
     return seed_error, newton_low, newton_high, fraction_max, level_max, log_error
 
 
+def bessel(order, x):
+    return sum((x / 2) ** (2 * k + order) / (math.factorial(k) * math.factorial(k + order))
+               for k in range(80))
+
+
+def envelope_ratio_db(snr):
+    """The C/N0 estimator's signal-to-noise ratio, in dB, for a prompt of the given SNR."""
+    laguerre = math.exp(-snr / 2) * ((1 + snr) * bessel(0, snr / 2) + snr * bessel(1, snr / 2))
+    ratio = math.pi / 4 * laguerre**2 / (1 + snr)
+    return 10 * math.log10((2 * ratio - 1) / (2 * (1 - ratio)))
+
+
+def envelope_corrections():
+    """Correction at the middle of each 1/8 dB step of the estimator's ratio from 1.25 dB."""
+    values = []
+    for k in range(CORRECTION_STEPS):
+        raw = (CORRECTION_START + CORRECTION_STEP * k + CORRECTION_STEP / 2) / 256
+        low, high = -40.0, 22.0
+        for _ in range(200):
+            middle = (low + high) / 2
+            if envelope_ratio_db(10 ** (middle / 10)) < raw:
+                low = middle
+            else:
+                high = middle
+        values.append(round(256 * (raw - low)))
+    return values
+
+
 def array_lines(name, width, values, per_line=1):
     lines = [f"  localparam logic [{width - 1}:0] {name}[{len(values)}] = '{{"]
     for start in range(0, len(values), per_line):
@@ -90,7 +121,7 @@ def array_lines(name, width, values, per_line=1):
     return lines
 
 
-def package_text(angles, seeds, points, scale):
+def package_text(angles, seeds, points, scale, corrections):
     bases = points[:SEGMENTS]
     slopes = [points[k + 1] - points[k] for k in range(SEGMENTS)]
     lines = [
@@ -113,6 +144,9 @@ def package_text(angles, seeds, points, scale):
         "",
         "  // 2560 log10(2) in units of 2^-10",
         f"  localparam logic [19:0] LogScale = 20'd{scale};",
+        "",
+        "  // C/N0 envelope correction, 1/256 dB, by 1/8 dB step of the estimated ratio",
+        *array_lines("EnvelopeCorrection", 12, corrections, per_line=8),
         "  // verilator lint_on UNUSEDPARAM",
         "",
         "endpackage",
@@ -126,7 +160,9 @@ def main():
     points = log_points()
     scale = log_scale()
     assert max(points[k + 1] - points[k] for k in range(SEGMENTS)) < 2**11
-    text = package_text(angles, seeds, points, scale)
+    corrections = envelope_corrections()
+    assert max(corrections) < 2**12
+    text = package_text(angles, seeds, points, scale, corrections)
 
     if "--check" in sys.argv[1:]:
         if PACKAGE.read_text() != text:

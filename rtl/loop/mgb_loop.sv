@@ -224,17 +224,17 @@ module mgb_loop
               ram_word = WordPower;
               ram_wdata = power_word;
             end
+            StepWriteFilter: begin
+              ram_req = 1'b1;
+              ram_we = 1'b1;
+              ram_word = WordFilter;
+              ram_wdata = filter_word;
+            end
             StepWriteTrack: begin
               ram_req = 1'b1;
               ram_we = 1'b1;
               ram_word = WordTrack;
               ram_wdata = track_word;
-            end
-            StepDumpLast: begin
-              ram_req = 1'b1;
-              ram_we = 1'b1;
-              ram_word = WordFilter;
-              ram_wdata = filter_word;
             end
             default: ;
           endcase

@@ -219,7 +219,6 @@ module mgb_loop_datapath
   accum_t integral_q;
   accum_t acceleration_q;
   accum_t velocity_q;
-  accum_t base_q;
 
   // Lock detectors and C/N0
   logic [EnvelopeWidth-1:0] envelope;
@@ -542,7 +541,6 @@ module mgb_loop_datapath
         StepAcceleration + MacLatency: acceleration_q <= mac_result;
         StepIntegral + MacLatency: integral_q <= mac_result;
         StepVelocity + MacLatency: velocity_q <= mac_result;
-        StepBase + MacLatency: base_q <= mac_result;
         default: ;
       endcase
     end
@@ -626,7 +624,7 @@ module mgb_loop_datapath
     if (!short_i) begin
       filter_next.velocity = velocity_q;
       filter_next.acceleration = acceleration_q;
-      filter_next.code_base = base_q;
+      filter_next.code_base = mac_result;
     end
 
     track_next = track_q;

@@ -84,12 +84,14 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepLogNoise = StepNoise + MacLatency;
   localparam logic [StepWidth-1:0] StepSignalLevel = StepLogSignal + LogLatency;
   localparam logic [StepWidth-1:0] StepNoiseLevel = StepLogNoise + LogLatency;
+  localparam logic [StepWidth-1:0] StepCorrection = StepNoiseLevel + 6'd1;
 
   // State writes and the command
   localparam logic [StepWidth-1:0] StepWriteHistogram = 6'd38;
   localparam logic [StepWidth-1:0] StepWritePower = 6'd39;
   localparam logic [StepWidth-1:0] StepCommand = 6'd40;
-  localparam logic [StepWidth-1:0] StepWriteTrack = 6'd41;
+  localparam logic [StepWidth-1:0] StepWriteFilter = 6'd41;
+  localparam logic [StepWidth-1:0] StepWriteTrack = 6'd42;
   localparam logic [StepWidth-1:0] StepDumpEmit = 6'd41;
   localparam logic [StepWidth-1:0] StepDumpLast = 6'd42;
 
@@ -101,7 +103,10 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepInitHistogram = 6'd3;
   localparam logic [StepWidth-1:0] StepInitLast = 6'd4;
 
-  // C/N0 constants: sqrt(2) over the CORDIC gain in Q24, and the window bias in 1/256 dB
+  // C/N0 constants: sqrt(2) over the CORDIC gain in Q24, the window bias in 1/256 dB, and the
+  // ratio where the envelope correction table starts and the log2 of its step, in 1/256 dB
+  localparam int unsigned CorrectionStart = 320;
+  localparam int unsigned CorrectionStepShift = 5;
   localparam int unsigned EnvelopeGain = 14408027;
   localparam logic [11:0] WindowBias[8] = '{
       12'd0,

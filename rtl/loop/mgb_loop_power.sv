@@ -142,21 +142,41 @@ module mgb_loop_power
   );
 
   // C/N0 and code lock
-  logic signed [LevelWidth+1:0] offset_q;
-  logic signed [LevelWidth+1:0] signal_level_q;
-  logic signed [LevelWidth+1:0] cn0_raw_q;
+  localparam int unsigned RatioWidth = LevelWidth + 2;
+  localparam int unsigned CorrectionSteps = $size(mgb_loop_tables_pkg::EnvelopeCorrection);
+
+  logic signed [RatioWidth-1:0] offset_q;
+  logic signed [RatioWidth-1:0] signal_level_q;
+  logic signed [RatioWidth-1:0] ratio_q;
+  logic signed [RatioWidth-1:0] ratio_above;
+  logic [RatioWidth-1:0] correction_index;
+  logic [11:0] correction;
+  logic signed [RatioWidth-1:0] cn0_raw_q;
+  logic below_q;
   logic [LevelWidth-1:0] cn0_clamped;
   logic code_lock;
-  logic [LevelWidth+1:0] lock_level;
-  logic signed [LevelWidth+1:0] unlock_level;
+  logic [RatioWidth-1:0] lock_level;
+  logic signed [RatioWidth-1:0] unlock_level;
 
-  assign lock_level   = (LevelWidth + 2)'({profile_i.cn0_threshold, 8'd0});
-  assign unlock_level = $signed(lock_level) - (LevelWidth + 2)'({profile_i.cn0_hysteresis, 8'd0});
+  assign lock_level = RatioWidth'({profile_i.cn0_threshold, 8'd0});
+  assign unlock_level = $signed(lock_level) - RatioWidth'({profile_i.cn0_hysteresis, 8'd0});
+
+  // Envelope correction at low ratios, none past the end of the table
+  assign ratio_above = ratio_q - RatioWidth'(CorrectionStart);
+  assign correction_index = RatioWidth'(ratio_above) >> CorrectionStepShift;
 
   always_comb begin
-    if (cn0_raw_q < 0) begin
+    if (ratio_above < 0 || correction_index >= RatioWidth'(CorrectionSteps)) begin
+      correction = '0;
+    end else begin
+      correction = mgb_loop_tables_pkg::EnvelopeCorrection[correction_index[6:0]];
+    end
+  end
+
+  always_comb begin
+    if (below_q || cn0_raw_q < 0) begin
       cn0_clamped = '0;
-    end else if (cn0_raw_q > (LevelWidth + 2)'({LevelWidth{1'b1}})) begin
+    end else if (cn0_raw_q > RatioWidth'({LevelWidth{1'b1}})) begin
       cn0_clamped = '1;
     end else begin
       cn0_clamped = LevelWidth'(cn0_raw_q);
@@ -165,22 +185,26 @@ module mgb_loop_power
 
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepAverage) begin
-      offset_q <= (LevelWidth + 2)'($signed(profile_i.time_offset)) -
-          (LevelWidth + 2)'(WindowBias[profile_i.cn0_window]);
+      offset_q <= RatioWidth'($signed(profile_i.time_offset)) -
+          RatioWidth'(WindowBias[profile_i.cn0_window]);
     end
     if (run_i && step_i == StepSignalLevel) begin
-      signal_level_q <= (LevelWidth + 2)'({1'b0, log_level}) + offset_q;
+      signal_level_q <= RatioWidth'({1'b0, log_level});
     end
     if (run_i && step_i == StepNoiseLevel) begin
-      cn0_raw_q <= signal_level_q - (LevelWidth + 2)'({1'b0, log_level});
+      ratio_q <= signal_level_q - RatioWidth'({1'b0, log_level});
+    end
+    if (run_i && step_i == StepCorrection) begin
+      cn0_raw_q <= ratio_q - RatioWidth'(correction) + offset_q;
+      below_q   <= ratio_above < 0;
     end
   end
 
   // The clamp and the code lock test feed the track word write directly
   always_comb begin
-    if ((LevelWidth + 2)'(cn0_clamped) >= lock_level) begin
+    if (RatioWidth'(cn0_clamped) >= lock_level) begin
       code_lock = 1'b1;
-    end else if ($signed((LevelWidth + 2)'(cn0_clamped)) < unlock_level) begin
+    end else if ($signed(RatioWidth'(cn0_clamped)) < unlock_level) begin
       code_lock = 1'b0;
     end else begin
       code_lock = code_lock_i;
