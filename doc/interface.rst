@@ -327,6 +327,9 @@ Word  Bits    Field            Meaning
 4     14:12   cn0_window       log2 of the C/N0 window in loop updates
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
+4     24      fll_wide         FLL angle over the whole cycle
+4     25      fll_gate         FLL only while the PLL lock flag is clear
+4     28:26   fll_window       log2 of the FLL window in update pairs, 0 to 4
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB
@@ -680,8 +683,8 @@ Bits     Field
 =======  ================================================================
 31:16    Costas phase error of the prompt, signed, 2^-16 cycle
 47:32    normalized early-minus-late error of taps 1 and 3, signed, 2^-14
-63:48    FLL phase advance over the integration, signed, 2^-16 cycle, zero
-         when it was not measured
+63:48    FLL phase advance per integration over the FLL window, signed,
+         2^-16 cycle, zero except on the dump that ends a window
 =======  ================================================================
 
 Measurement record:
