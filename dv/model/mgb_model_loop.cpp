@@ -386,7 +386,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     // the FLL is applied once per window, and not at all in PLL lock when gated
     if (p.kfm != 0 && p.kfs < p.fll_window) warn("profile FLL gain shift below the FLL window");
     const int eg = (p.fll_gate && s.pll_lock) ? 0 : ef;
-    const int64_t vel = gain(p.kfm, (p.kfs - p.fll_window) & 63, eg, t1);
+    const int64_t vel = gain(p.kfm, std::max(0, p.kfs - p.fll_window), eg, t1);
     const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
     const int64_t df = int64_t(f) - int64_t(s.fref);
     if (p.as < 8) warn("profile aiding shift below 8");
