@@ -29,6 +29,12 @@
 # jitter  The top-level jitter test at full length, outside CI (ten minutes
 #         or more): PLL and DLL thermal-noise jitter at 45 dB-Hz against
 #         theory, with the statistical error of each estimate.
+# cn0-sweep  Top-level C/N0 estimates at 30 to 50 dB-Hz for every
+#         integration length, static and dynamic Doppler, eight windows of
+#         32 updates each against the specification's bound, outside CI.
+# pull-in-sweep  Top-level pull-in from -250 to +250 Hz and -0.5 to +0.5
+#         chip on the second- and third-order PLL, then the switch to
+#         tracking, outside CI.
 
 BUILD_DIR ?= build
 NPROC := $(shell nproc)
@@ -64,7 +70,8 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-study pull-in-study clean
+.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-sweep pull-in-sweep cn0-study \
+  pull-in-study clean
 
 all: lint test elab
 
@@ -135,6 +142,17 @@ run-%:
 jitter:
 	$(MAKE) --no-print-directory build-tb_top
 	$(MAKE) --no-print-directory run-tb_top TESTS=jitter
+
+CN0_SWEEP := $(foreach p,1 2 4 5 10 20,cn0_sweep_$(p) cn0_sweep_$(p)d)
+PULL_IN_SWEEP := $(foreach o,2 3,$(foreach c,n z p,pull_in_sweep_$(o)$(c)))
+
+cn0-sweep:
+	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory run-tb_top TESTS="$(CN0_SWEEP)"
+
+pull-in-sweep:
+	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory run-tb_top TESTS="$(PULL_IN_SWEEP)"
 
 cn0-study:
 	python3 dv/tb_loop/cn0_study.py --seed $(SEED) $(CN0_ARGS)

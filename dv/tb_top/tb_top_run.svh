@@ -54,6 +54,15 @@ task automatic run_test(string name);
     "acq_dump_image": test_acq_dump_image();
     "acq_dump_refused": test_acq_dump_refused();
     "acq_dump_load": test_acq_dump_load();
-    default: fail($sformatf("unknown test %s", name));
+    "cn0_short": test_cn0_short();
+    "realign_four": test_realign_four();
+    "realign_five": test_realign_five();
+    "lock_recovery": test_lock_recovery();
+    "pull_in_sweep_short": test_pull_in_sweep_short();
+    default: begin
+      bit found;
+      run_sweep_test(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

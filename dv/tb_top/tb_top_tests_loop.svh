@@ -25,6 +25,8 @@ typedef struct {
   int  sync_threshold;
   int  cn0_window;
   bit  fll_wide;
+  bit  fll_gate;
+  int  fll_window;
 } loop_design_t;
 
 // Largest shift whose mantissa stays below 1024, zero for no gain
@@ -77,7 +79,8 @@ function automatic profile_words_t loop_profile(loop_design_t d);
   w[2] = {gain_field(c2 * code), gain_field(c1 * code)};
   w[3] = {2'd0, 6'(as), 24'(am)};
   // no tap shift, lock filter shift 4, lock fraction 38/64
-  w[4] = {7'd0, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold), 5'(d.bit_period), 3'd0};
+  w[4] = {3'd0, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
+          5'(d.bit_period), 3'd0};
   // code lock at 32 dB-Hz, cleared below 28
   w[5] = {4'd0, 4'd4, 8'd32, 16'(t_offset)};
   return w;
@@ -95,6 +98,17 @@ function automatic loop_design_t loop_design(real integration, real pll_hz, real
   d.sync_threshold = 8;
   d.cn0_window = 5;
   d.fll_wide = 1'b0;
+  d.fll_gate = 1'b0;
+  d.fll_window = 0;
+  return d;
+endfunction
+
+// The pull-in setting of the specification's example: the whole-cycle angle
+// on a window of 8 pairs, gated off in PLL lock
+function automatic loop_design_t pull_in_design(loop_design_t d);
+  d.fll_wide = 1'b1;
+  d.fll_gate = 1'b1;
+  d.fll_window = 3;
   return d;
 endfunction
 
@@ -102,25 +116,21 @@ endfunction
 // has no data bits, so bit sync is off there.
 task automatic write_loop_profiles();
   loop_design_t d;
-  write_profile(ProfilePullIn, loop_profile(loop_design(1.0e-3, 15.0, 10.0, 2.0)));
+  write_profile(ProfilePullIn, loop_profile(pull_in_design(loop_design(1.0e-3, 15.0, 10.0, 2.0))));
   write_profile(ProfileTrack, loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0)));
   write_profile(ProfileJitter, loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0)));
   d = loop_design(4.0e-3, 10.0, 0.0, 0.5);
-  d.cn0_window = 3;
   write_profile(ProfileFour, loop_profile(d));
   d = loop_design(2.0 * 255.0 / CaChipRate, 15.0, 0.0, 1.0);
   d.bit_period = 0;
   write_profile(ProfileHalf, loop_profile(d));
   d = loop_design(5.0e-3, 10.0, 0.0, 0.5);
-  d.cn0_window = 3;
   write_profile(ProfileFive, loop_profile(d));
   d = loop_design(1.0e-3, 18.0, 5.0, 2.0);
   d.third = 1'b1;
   d.dll_second = 1'b1;
   write_profile(ProfileThird, loop_profile(d));
-  d = loop_design(1.0e-3, 15.0, 10.0, 2.0);
-  d.fll_wide = 1'b1;
-  write_profile(ProfileWide, loop_profile(d));
+  write_profile(ProfileWide, loop_profile(pull_in_design(loop_design(1.0e-3, 15.0, 10.0, 2.0))));
   if (fs_model == FullRateHz) check_worked_example();
 endtask
 
@@ -134,6 +144,8 @@ function automatic void check_worked_example();
                                         want[k]));
   w = loop_profile(loop_design(1.0e-3, 15.0, 10.0, 1.0));
   if (w[1] != 32'h160C0000) fail($sformatf("pull-in profile word 1 computed as %08h, the example gives 160C0000", w[1]));
+  w = loop_profile(pull_in_design(loop_design(1.0e-3, 15.0, 10.0, 1.0)));
+  if (w[4] != 32'h0F9A58A0) fail($sformatf("pull-in profile word 4 computed as %08h, the example gives 0F9A58A0", w[4]));
 endfunction
 
 task automatic write_profile(int p, profile_words_t words);
@@ -578,12 +590,12 @@ task automatic test_pull_in();
 endtask
 
 // 240 Hz either way, the worst residual of the acquisition grid's 500 Hz
-// bins. The folded cross-dot turns over at 250 Hz for 1 ms integrations, so
-// this pull-in uses the profile with the whole-cycle FLL angle.
+// bins. The folded cross-dot turns over at 250 Hz for 1 ms integrations,
+// which the pull-in profile's whole-cycle angle avoids.
 task automatic test_pull_in_edge();
   real ferr[6] = '{240.0, -240.0, 240.0, -240.0, 240.0, -240.0};
   real cerr[6] = '{0.4, -0.4, 0.3, -0.35, -0.4, 0.25};
-  run_pull_in(ferr, cerr, ProfileWide);
+  run_pull_in(ferr, cerr, ProfilePullIn);
 endtask
 
 // ---------------------------------------------------------------- hw_epoch_edge
