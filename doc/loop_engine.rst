@@ -117,8 +117,9 @@ error can reach half a 500 Hz bin.
 
 The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
 drops out of the FLL term, and it is applied once per window with its
-shift reduced by ``fll_window`` (``KF.s`` must be at least
-``fll_window``), so that the FLL's bandwidth does not depend on ``M``.
+shift reduced by ``fll_window``, so that the FLL's bandwidth does not
+depend on ``M``. A profile must have ``KF.s`` at least ``fll_window``.
+When it has not, the shift is taken as 0.
 With the profile's ``fll_gate`` bit set, the FLL term is dropped
 (``eF`` is not applied, though it is still reported) when the PLL lock
 flag computed by the same update is set. The FLL then pulls the carrier
@@ -168,7 +169,7 @@ VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of i
 FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
 T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
 ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
-VEL'    ``MAC(KF.m, eG << 8, KF.s - fll_window, T1)``                  new VEL
+VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - fll_window), T1)``          new VEL
 F       ``FNEW[47:16]``                                                 new carrier rate
 DF      ``F - FREF`` (33 bits, signed)                                  carrier change
 AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
@@ -217,8 +218,9 @@ Short path
 A short-path dump (invalid or truncated) updates no filter, lock filter,
 lock flag or C/N0 estimate. It:
 
-* clears the stored prompt's valid bit, so the next full update is a
-  PLL-only update (``eF = 0``) that stores a fresh FLL reference;
+* clears the stored prompt's valid bit and the FLL window (``SC``,
+  ``SD`` and ``J``), so the next full update is a PLL-only update
+  (``eF = 0``) that stores a fresh FLL reference;
 * stores the period index and advances or resets the bit position as any
   dump does;
 * restarts the C/N0 window (sums and count to zero);
@@ -639,23 +641,31 @@ the tracking one with a commit.
 ``make pull-in-study`` runs the loops on such starts in floating point
 (200 trials for each start of -250, -240, -150, +150, +240 and +250 Hz,
 code errors up to a quarter chip, data bits at random edges, 40 dB-Hz,
-1 ms integrations, lock filter shift 4 and lock fraction 38, 2 s per
+1 ms integrations, lock filter shift 4 and lock fraction 38, 3 s per
 trial). It compares the folded and the wide FLL on single pairs with the
 windowed one, with and without the gate. With the example's windowed and
 gated FLL and a 15 Hz second-order PLL, every trial reached a PLL lock
-that lasted, 95% of them within 390 ms and all within 820 ms. With an
-18 Hz third-order PLL, 95% locked within 890 ms and all within 1,900 ms.
+that lasted, 95% of them within 380 ms and all within 790 ms. With an
+18 Hz third-order PLL, 95% locked within 850 ms and all within 1,940 ms.
 In every trial the loop held the carrier within 25 Hz after a switch to
 the tracking profile (no FLL) 100 ms after the lock. The folded FLL
-stalls at the edge of its range: from 240 and 250 Hz it takes up to 2 s,
-and between a quarter and a half of those trials lose the carrier after
-the switch, having locked on a false frequency. The wide FLL on single
-pairs is kicked by every bit change and gives a lasting lock in only 25
-to 37% of trials, and the windowed one without the gate keeps enough
-noise in lock to take 1 to 2 s.
+stalls at the edge of its range: from 240 and 250 Hz it takes up to
+2.6 s, and a quarter to a half of those trials lose the carrier after the
+switch, having locked on a false frequency. The wide FLL on single pairs
+is kicked by every bit change and gives a lasting lock in only 34 to 44%
+of trials, and the windowed one without the gate keeps enough noise in
+lock to take up to 2.6 s.
+With code errors up to half a chip (``PULL_IN_ARGS="--schemes gated
+--code 0.5"``) the windowed and gated FLL locked every trial, 95% within
+420 ms and all within 690 ms with the second-order PLL, and 95% within
+850 ms and all within 1,710 ms with the third-order one. The study does
+not model the DLL's discriminator. It lets the code error decay with the
+time constant of a 2 Hz first-order DLL and takes the prompt's loss as
+``1 - |tau|`` for a code error ``tau`` in chips.
 
-So with data bits at 40 dB-Hz, a channel started within half a bin and
-half a lag on the example's pull-in profile reaches PLL lock within 1 s
+So with data bits at 40 dB-Hz, a channel started within half a bin of the
+carrier and half a chip of the code on the example's pull-in profile
+reaches PLL lock within 1 s
 with the second-order PLL and within 2.5 s with the third-order one, and
 it keeps the lock after a switch to the tracking profile.
 
