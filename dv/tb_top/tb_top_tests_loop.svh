@@ -790,8 +790,9 @@ endfunction
 
 // ---------------------------------------------------------------- hw_data_bit
 // Integrations of four and five code periods whose boundaries sit one and two
-// periods after the bit edges, so a data bit flips inside many of them. The
-// loops must hold lock, bit sync must be declared with a realigning command,
+// periods after the bit edges, so a data bit flips inside some of them until
+// the realignment. The loops must hold lock, bit sync must be declared with a
+// realigning command, no bit edge may fall inside an integration after it,
 // and the data bits must match the transmitted ones.
 task automatic commit_off_edge(int channel, int sat, int periods, int offset, int profile,
                                longint unsigned target);
@@ -834,13 +835,14 @@ task automatic test_hw_data_bit();
   run_checked(test_blocks(4000));
   cmd_watch = 1'b0;
   finish_checked();
+  // The edge search runs one-period integrations (int_count 1), and the
+  // declaring dump is one of them, one period after the edge, so its
+  // realigning count is ((19 - 1) mod N) + 1 (loop engine specification,
+  // "Realignment").
   foreach (cmds_seen[k]) begin
     int c = int'(cmds_seen[k].cmd.channel);
-    if (!cmds_seen[k].cmd.align) continue;
-    aligns[c] = aligns.exists(c) ? aligns[c] + 1 : 1;
-    // with the period count dividing the bit period the count restarts unmoved
-    if (int'(cmds_seen[k].cmd.int_count) != (c == 0 ? 4 : 5))
-      fail($sformatf("channel %0d: realigning command with int_count %0d", c, cmds_seen[k].cmd.int_count));
+    if (!cmds_seen[k].cmd.align || c > 1) continue;
+    aligns[c] = int'(cmds_seen[k].cmd.int_count);
   end
   foreach (dumps_kept[k]) begin
     mgb_record_t rec = dumps_kept[k];
@@ -850,10 +852,15 @@ task automatic test_hw_data_bit();
     if (truth_at(c, rec.beat1 - periods * 2046).data != truth_at(c, rec.beat1 - 2).data) straddles++;
   end
   note($sformatf("%0d dumps hold a data-bit transition", straddles));
-  expect_true(straddles > 20, "too few integrations held a data-bit transition");
+  expect_true(straddles > 0, "no integration held a data-bit transition before the realignment");
   for (int c = 0; c < 2; c++) begin
-    expect_true(aligns.exists(c), $sformatf("channel %0d: no realigning command at bit sync", c));
+    int periods = c == 0 ? 4 : 5;
+    if (!aligns.exists(c)) fail($sformatf("channel %0d: no realigning command", c));
+    else if (aligns[c] != (18 % periods) + 1)
+      fail($sformatf("channel %0d: last realigning command has int_count %0d, expected %0d", c, aligns[c],
+                     (18 % periods) + 1));
     check_data_bits(c, c, 1'b0);
+    check_edges_on_boundaries(c, c, periods);
   end
   check_final_status(50.0);
 endtask
