@@ -40,6 +40,17 @@ function automatic bit [15:0] gain_field(real value);
   return {6'd0, 10'd1023};
 endfunction
 
+// The window bias B[w] of the loop engine specification, 1/256 dB
+function automatic int window_bias(int w);
+  int table_b[8] = '{0, 2183, 730, 315, 148, 72, 35, 17};
+  return table_b[w & 7];
+endfunction
+
+// C/N0 estimate of a window of noise alone, whole dB-Hz rounded up
+function automatic int cn0_floor(loop_design_t d);
+  return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) - window_bias(d.cn0_window) / 256.0));
+endfunction
+
 function automatic profile_words_t loop_profile(loop_design_t d);
   profile_words_t w;
   real carrier = 4294967296.0 / fs_model;
@@ -81,8 +92,10 @@ function automatic profile_words_t loop_profile(loop_design_t d);
   // no tap shift, lock filter shift 4, lock fraction 38/64
   w[4] = {3'd0, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
           5'(d.bit_period), 3'd0};
-  // code lock at 32 dB-Hz, cleared below 28
-  w[5] = {4'd0, 4'd4, 8'd32, 16'(t_offset)};
+  // On noise alone the envelope estimate reads PS / PN = 1.33 (the Rayleigh
+  // envelope), so about 1.24 dB above -10 log10 T less the window bias.
+  // Code lock is cleared 2 dB above that floor and set 5 dB above it.
+  w[5] = {4'd0, 4'd3, 8'(cn0_floor(d) + 5), 16'(t_offset)};
   return w;
 endfunction
 
