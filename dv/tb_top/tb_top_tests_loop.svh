@@ -25,6 +25,8 @@ typedef struct {
   int  sync_threshold;
   int  cn0_window;
   bit  fll_wide;
+  bit  fll_gate;
+  int  fll_window;
 } loop_design_t;
 
 // Largest shift whose mantissa stays below 1024, zero for no gain
@@ -36,6 +38,17 @@ function automatic bit [15:0] gain_field(real value);
     if (m + 0.5 < 1024.0) return {6'(s), 10'(rounded)};
   end
   return {6'd0, 10'd1023};
+endfunction
+
+// The window bias B[w] of the loop engine specification, 1/256 dB
+function automatic int window_bias(int w);
+  int table_b[8] = '{0, 2183, 730, 315, 148, 72, 35, 17};
+  return table_b[w & 7];
+endfunction
+
+// C/N0 estimate of a window of noise alone, whole dB-Hz rounded up
+function automatic int cn0_floor(loop_design_t d);
+  return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) - window_bias(d.cn0_window) / 256.0));
 endfunction
 
 function automatic profile_words_t loop_profile(loop_design_t d);
@@ -77,9 +90,12 @@ function automatic profile_words_t loop_profile(loop_design_t d);
   w[2] = {gain_field(c2 * code), gain_field(c1 * code)};
   w[3] = {2'd0, 6'(as), 24'(am)};
   // no tap shift, lock filter shift 4, lock fraction 38/64
-  w[4] = {7'd0, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold), 5'(d.bit_period), 3'd0};
-  // code lock at 32 dB-Hz, cleared below 28
-  w[5] = {4'd0, 4'd4, 8'd32, 16'(t_offset)};
+  w[4] = {3'd0, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
+          5'(d.bit_period), 3'd0};
+  // On noise alone the envelope estimate reads PS / PN = 1.33 (the Rayleigh
+  // envelope), so about 1.24 dB above -10 log10 T less the window bias.
+  // Code lock is cleared 2 dB above that floor and set 5 dB above it.
+  w[5] = {4'd0, 4'd3, 8'(cn0_floor(d) + 5), 16'(t_offset)};
   return w;
 endfunction
 
@@ -95,6 +111,17 @@ function automatic loop_design_t loop_design(real integration, real pll_hz, real
   d.sync_threshold = 8;
   d.cn0_window = 5;
   d.fll_wide = 1'b0;
+  d.fll_gate = 1'b0;
+  d.fll_window = 0;
+  return d;
+endfunction
+
+// The pull-in setting of the specification's example: the whole-cycle angle
+// on a window of 8 pairs, gated off in PLL lock
+function automatic loop_design_t pull_in_design(loop_design_t d);
+  d.fll_wide = 1'b1;
+  d.fll_gate = 1'b1;
+  d.fll_window = 3;
   return d;
 endfunction
 
@@ -102,25 +129,21 @@ endfunction
 // has no data bits, so bit sync is off there.
 task automatic write_loop_profiles();
   loop_design_t d;
-  write_profile(ProfilePullIn, loop_profile(loop_design(1.0e-3, 15.0, 10.0, 2.0)));
+  write_profile(ProfilePullIn, loop_profile(pull_in_design(loop_design(1.0e-3, 15.0, 10.0, 2.0))));
   write_profile(ProfileTrack, loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0)));
   write_profile(ProfileJitter, loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0)));
   d = loop_design(4.0e-3, 10.0, 0.0, 0.5);
-  d.cn0_window = 3;
   write_profile(ProfileFour, loop_profile(d));
   d = loop_design(2.0 * 255.0 / CaChipRate, 15.0, 0.0, 1.0);
   d.bit_period = 0;
   write_profile(ProfileHalf, loop_profile(d));
   d = loop_design(5.0e-3, 10.0, 0.0, 0.5);
-  d.cn0_window = 3;
   write_profile(ProfileFive, loop_profile(d));
   d = loop_design(1.0e-3, 18.0, 5.0, 2.0);
   d.third = 1'b1;
   d.dll_second = 1'b1;
   write_profile(ProfileThird, loop_profile(d));
-  d = loop_design(1.0e-3, 15.0, 10.0, 2.0);
-  d.fll_wide = 1'b1;
-  write_profile(ProfileWide, loop_profile(d));
+  write_profile(ProfileWide, loop_profile(pull_in_design(loop_design(1.0e-3, 15.0, 10.0, 2.0))));
   if (fs_model == FullRateHz) check_worked_example();
 endtask
 
@@ -134,6 +157,8 @@ function automatic void check_worked_example();
                                         want[k]));
   w = loop_profile(loop_design(1.0e-3, 15.0, 10.0, 1.0));
   if (w[1] != 32'h160C0000) fail($sformatf("pull-in profile word 1 computed as %08h, the example gives 160C0000", w[1]));
+  w = loop_profile(pull_in_design(loop_design(1.0e-3, 15.0, 10.0, 1.0)));
+  if (w[4] != 32'h0F9A58A0) fail($sformatf("pull-in profile word 4 computed as %08h, the example gives 0F9A58A0", w[4]));
 endfunction
 
 task automatic write_profile(int p, profile_words_t words);
@@ -578,12 +603,12 @@ task automatic test_pull_in();
 endtask
 
 // 240 Hz either way, the worst residual of the acquisition grid's 500 Hz
-// bins. The folded cross-dot turns over at 250 Hz for 1 ms integrations, so
-// this pull-in uses the profile with the whole-cycle FLL angle.
+// bins. The folded cross-dot turns over at 250 Hz for 1 ms integrations,
+// which the pull-in profile's whole-cycle angle avoids.
 task automatic test_pull_in_edge();
   real ferr[6] = '{240.0, -240.0, 240.0, -240.0, 240.0, -240.0};
   real cerr[6] = '{0.4, -0.4, 0.3, -0.35, -0.4, 0.25};
-  run_pull_in(ferr, cerr, ProfileWide);
+  run_pull_in(ferr, cerr, ProfilePullIn);
 endtask
 
 // ---------------------------------------------------------------- hw_epoch_edge
@@ -778,8 +803,9 @@ endfunction
 
 // ---------------------------------------------------------------- hw_data_bit
 // Integrations of four and five code periods whose boundaries sit one and two
-// periods after the bit edges, so a data bit flips inside many of them. The
-// loops must hold lock, bit sync must be declared with a realigning command,
+// periods after the bit edges, so a data bit flips inside some of them until
+// the realignment. The loops must hold lock, bit sync must be declared with a
+// realigning command, no bit edge may fall inside an integration after it,
 // and the data bits must match the transmitted ones.
 task automatic commit_off_edge(int channel, int sat, int periods, int offset, int profile,
                                longint unsigned target);
@@ -822,13 +848,14 @@ task automatic test_hw_data_bit();
   run_checked(test_blocks(4000));
   cmd_watch = 1'b0;
   finish_checked();
+  // The edge search runs one-period integrations (int_count 1), and the
+  // declaring dump is one of them, one period after the edge, so its
+  // realigning count is ((19 - 1) mod N) + 1 (loop engine specification,
+  // "Realignment").
   foreach (cmds_seen[k]) begin
     int c = int'(cmds_seen[k].cmd.channel);
-    if (!cmds_seen[k].cmd.align) continue;
-    aligns[c] = aligns.exists(c) ? aligns[c] + 1 : 1;
-    // with the period count dividing the bit period the count restarts unmoved
-    if (int'(cmds_seen[k].cmd.int_count) != (c == 0 ? 4 : 5))
-      fail($sformatf("channel %0d: realigning command with int_count %0d", c, cmds_seen[k].cmd.int_count));
+    if (!cmds_seen[k].cmd.align || c > 1) continue;
+    aligns[c] = int'(cmds_seen[k].cmd.int_count);
   end
   foreach (dumps_kept[k]) begin
     mgb_record_t rec = dumps_kept[k];
@@ -838,10 +865,15 @@ task automatic test_hw_data_bit();
     if (truth_at(c, rec.beat1 - periods * 2046).data != truth_at(c, rec.beat1 - 2).data) straddles++;
   end
   note($sformatf("%0d dumps hold a data-bit transition", straddles));
-  expect_true(straddles > 20, "too few integrations held a data-bit transition");
+  expect_true(straddles > 0, "no integration held a data-bit transition before the realignment");
   for (int c = 0; c < 2; c++) begin
-    expect_true(aligns.exists(c), $sformatf("channel %0d: no realigning command at bit sync", c));
+    int periods = c == 0 ? 4 : 5;
+    if (!aligns.exists(c)) fail($sformatf("channel %0d: no realigning command", c));
+    else if (aligns[c] != (18 % periods) + 1)
+      fail($sformatf("channel %0d: last realigning command has int_count %0d, expected %0d", c, aligns[c],
+                     (18 % periods) + 1));
     check_data_bits(c, c, 1'b0);
+    check_edges_on_boundaries(c, c, periods);
   end
   check_final_status(50.0);
 endtask
