@@ -45,6 +45,12 @@ struct LogResult {
 LogResult log_level(uint64_t v);
 int log_table(int k);
 
+// C/N0 estimate constants: sqrt(2) / K in Q.24 with the CORDIC gain K, and
+// the window bias B[w] in 1/256 dB from its digamma formula
+constexpr int64_t kEnvelopeGain = 14408027;
+double digamma(double x);
+int window_bias(int w);
+
 struct LoopItem {
   int kind = kLoopItemRecord;
   bool hw_loop = false;
@@ -103,6 +109,10 @@ struct LoopState {
   uint64_t psum = 0;
   int count = 0;
   int bins[20] = {0};
+  int next_length = 0;  // E, the length the last command set for the next integration
+  int64_t fll_cross = 0;  // SC
+  int64_t fll_dot = 0;    // SD
+  int fll_pairs = 0;      // J
 };
 
 // Profile fields as the engine reads them
@@ -112,6 +122,8 @@ struct LoopProfile {
   int as;
   int tap_shift, bit_period, sync_threshold, cn0_window, lock_shift, lock_fraction;
   bool fll_wide = false;
+  bool fll_gate = false;
+  int fll_window = 0;
   int t_offset, cn0_threshold, cn0_hysteresis;
 };
 
@@ -122,6 +134,8 @@ struct LoopTrace {
   int ep = 0, ef = 0, d = 0;
   int64_t me = 0, ml = 0;
   bool continuous = false;
+  bool short_integration = false;
+  bool search = false;
   bool full = false;
   bool window_closed = false;
   bool sync_declared = false;

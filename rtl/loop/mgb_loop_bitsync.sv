@@ -7,12 +7,8 @@
 // dump program.
 module mgb_loop_bitsync
   import mgb_pkg::*;
+  import mgb_loop_pkg::*;
 #(
-    localparam int unsigned StepWidth = 6,
-    localparam int unsigned PromptWidth = 23,
-    localparam int unsigned PositionWidth = 5,
-    localparam int unsigned Bins = 20,
-    localparam int unsigned BinWidth = 4,
     localparam int unsigned SumWidth = 32,
     localparam int unsigned BitCountWidth = 8
 ) (
@@ -29,6 +25,7 @@ module mgb_loop_bitsync
     input logic signed [  PromptWidth-1:0] prompt_i,
     input logic signed [  PromptWidth-1:0] stored_prompt_i,
     input logic        [IntCountWidth-1:0] int_periods_i,
+    input logic        [IntCountWidth-1:0] advance_i,
     input logic        [PositionWidth-1:0] bit_period_i,
     input logic        [     BinWidth-1:0] threshold_i,
 
@@ -54,14 +51,9 @@ module mgb_loop_bitsync
     output logic signed [     SumWidth-1:0] sum_o,
     output logic        [Bins*BinWidth-1:0] histogram_o,
     output logic                            align_o,
-    output logic        [IntCountWidth-1:0] int_count_o
+    output logic        [IntCountWidth-1:0] int_count_o,
+    output logic                            search_o
 );
-
-  // Steps of the dump program
-  localparam logic [StepWidth-1:0] StepPosition = 6'd6;
-  localparam logic [StepWidth-1:0] StepDecide = 6'd7;
-  localparam logic [StepWidth-1:0] StepBits = 6'd8;
-  localparam logic [StepWidth-1:0] StepRealign = 6'd9;
 
   localparam int unsigned RemainderSteps = 5;
   localparam int unsigned WideWidth = IntCountWidth + RemainderSteps;
@@ -80,7 +72,8 @@ module mgb_loop_bitsync
 
   assign enabled = (bit_period_i >= PositionWidth'(2)) && (bit_period_i <= PositionWidth'(Bins)) &&
       (int_periods_i <= IntCountWidth'(bit_period_i));
-  assign position_sum = (IntCountWidth + 1)'(position_i) + (IntCountWidth + 1)'(int_periods_i);
+  assign position_sum = (IntCountWidth + 1)'(position_i) + (IntCountWidth + 1)'(advance_i);
+  assign search_o = enabled && int_periods_i > IntCountWidth'(1);
   assign keep = enabled && continuous_i;
   assign count_enable = keep && !short_i && prompt_valid_i && pll_lock_i && !sync_i;
   assign change = prompt_i[PromptWidth-1] != stored_prompt_i[PromptWidth-1];
@@ -205,9 +198,11 @@ module mgb_loop_bitsync
     end
   end
 
-  // Realignment count
+  // Realignment count, the distance to the edge registered ahead of the modulo steps
   logic signed [PositionWidth+1:0] edge_distance;
   logic [PositionWidth-1:0] delta;
+  logic [PositionWidth-1:0] delta_q;
+  logic declare_q;
   logic [WideWidth-1:0] remainder;
 
   assign edge_distance = (PositionWidth + 2)'(s2_edge_q) - (PositionWidth + 2)'(s2_position_q);
@@ -222,8 +217,15 @@ module mgb_loop_bitsync
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (run_i && step_i == StepRealign) begin
+      delta_q   <= delta;
+      declare_q <= s2_declare_q;
+    end
+  end
+
   always_comb begin
-    remainder = WideWidth'(delta) - 1'b1;
+    remainder = WideWidth'(delta_q) - 1'b1;
     for (int k = RemainderSteps - 1; k >= 0; k--) begin
       if (remainder >= (WideWidth'(int_periods_i) << k)) begin
         remainder = remainder - (WideWidth'(int_periods_i) << k);
@@ -232,9 +234,9 @@ module mgb_loop_bitsync
   end
 
   always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepRealign) begin
-      align_o <= s2_declare_q;
-      int_count_o <= s2_declare_q ? IntCountWidth'(remainder) + 1'b1 : '0;
+    if (run_i && step_i == StepRealignCount) begin
+      align_o <= declare_q;
+      int_count_o <= declare_q ? IntCountWidth'(remainder) + 1'b1 : '0;
     end
   end
 
@@ -243,7 +245,7 @@ module mgb_loop_bitsync
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepBits && s2_sync_q |-> s2_keep_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_i && step_i == StepRealign && s2_declare_q |->
+                   run_i && step_i == StepRealignCount && declare_q |->
                    remainder < WideWidth'(int_periods_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepPosition && keep && position_i < bit_period_i |->

@@ -45,34 +45,12 @@ module mgb_loop_datapath
   localparam int unsigned AccumWidth = 64;
   localparam int unsigned ShiftWidth = 6;
   localparam int unsigned RateFraction = 16;
+  localparam int unsigned EnvelopeWidth = 27;
 
   typedef logic signed [PromptWidth-1:0] prompt_t;
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [AccumWidth-1:0] accum_t;
   typedef logic [7:0] tag_t;
-
-  // Steps
-  localparam logic [StepWidth-1:0] StepCross1 = 6'd3;
-  localparam logic [StepWidth-1:0] StepDot1 = 6'd4;
-  localparam logic [StepWidth-1:0] StepPowerI = 6'd5;
-  localparam logic [StepWidth-1:0] StepCross = 6'd7;
-  localparam logic [StepWidth-1:0] StepDot = 6'd8;
-  localparam logic [StepWidth-1:0] StepPower = 6'd9;
-  localparam logic [StepWidth-1:0] StepDifference = 6'd10;
-  localparam logic [StepWidth-1:0] StepSignal = 6'd11;
-  localparam logic [StepWidth-1:0] StepNoise = 6'd15;
-  localparam logic [StepWidth-1:0] StepLock = 6'd17;
-  localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
-  localparam logic [StepWidth-1:0] StepIntegral = 6'd23;
-  localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
-  localparam logic [StepWidth-1:0] StepNewton = 6'd25;
-  localparam logic [StepWidth-1:0] StepQuotient = 6'd26;
-  localparam logic [StepWidth-1:0] StepAidLow = 6'd28;
-  localparam logic [StepWidth-1:0] StepDiscriminator = 6'd31;
-  localparam logic [StepWidth-1:0] StepAidHigh = 6'd32;
-  localparam logic [StepWidth-1:0] StepVelocity = 6'd33;
-  localparam logic [StepWidth-1:0] StepCode = 6'd36;
-  localparam logic [StepWidth-1:0] StepBase = 6'd37;
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
@@ -107,18 +85,82 @@ module mgb_loop_datapath
     end
   end
 
-  // Continuity
+  // Continuity, against the length the last command set
   logic [15:0] period_step;
   logic continuous_q;
   logic measured_q;
+  logic regular_q;
+  logic short_length_q;
 
   assign period_step = period_index_i - track_q.last_period;
 
   always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepReadFilter + 6'd1)) begin
-      continuous_q <= track_q.period_valid && (period_step == 16'(int_periods_i));
-      measured_q <= track_q.period_valid && (period_step == 16'(int_periods_i)) &&
+    if (active && step_is(step_i, StepContinuity)) begin
+      continuous_q <= track_q.period_valid && (period_step == 16'(track_q.next_length));
+      measured_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
           track_q.prompt_valid;
+      regular_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length == int_periods_i);
+      short_length_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length < int_periods_i);
+    end
+  end
+
+  // Integrator gain shifts of a short integration, divided by the power of two nearest N
+  localparam int unsigned MaxShift = 63;
+
+  logic [IntCountWidth:0] length_scale;
+  logic [ ShiftWidth-1:0] length_shift;
+  logic [ ShiftWidth-1:0] integral_shift_q;
+  logic [ ShiftWidth-1:0] acceleration_shift_q;
+  logic [ ShiftWidth-1:0] base_shift_q;
+
+  assign length_scale = (IntCountWidth + 1)'(int_periods_i) + (IntCountWidth + 1)'(int_periods_i >> 1);
+
+  always_comb begin
+    length_shift = '0;
+    for (int i = 1; i <= IntCountWidth; i++) begin
+      if (length_scale[i]) begin
+        length_shift = ShiftWidth'(i);
+      end
+    end
+  end
+
+  function automatic logic [ShiftWidth-1:0] add_shift(input logic [ShiftWidth-1:0] shift,
+                                                      input logic [ShiftWidth:0] extra);
+    logic [ShiftWidth+1:0] total;
+    total = (ShiftWidth + 2)'(shift) + (ShiftWidth + 2)'(extra);
+    return (total > (ShiftWidth + 2)'(MaxShift)) ? ShiftWidth'(MaxShift) : ShiftWidth'(total);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepShortGains)) begin
+      integral_shift_q <= add_shift(
+          profile_i.pll_integral.shift, short_length_q ? (ShiftWidth + 1)'(length_shift) : '0
+      );
+      acceleration_shift_q <= add_shift(
+          profile_i.pll_acceleration.shift, short_length_q ? {length_shift, 1'b0} : '0
+      );
+      base_shift_q <= add_shift(
+          profile_i.dll_integral.shift, short_length_q ? (ShiftWidth + 1)'(length_shift) : '0
+      );
+    end
+  end
+
+  // FLL window, and its gain once per window
+  logic [FllCountWidth-1:0] fll_count_q;
+  logic fll_end_q;
+  logic [ShiftWidth-1:0] velocity_shift_q;
+  logic fll_gated;
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepFllWindow)) begin
+      fll_count_q <= measured_q ? track_q.fll_count + 1'b1 : '0;
+      fll_end_q <= measured_q &&
+          ((FllCountWidth + 1)'(track_q.fll_count) + 1'b1 ==
+           (FllCountWidth + 1)'(1) << profile_i.fll_window);
+      velocity_shift_q <= (profile_i.fll.shift > ShiftWidth'(profile_i.fll_window)) ?
+          profile_i.fll.shift - ShiftWidth'(profile_i.fll_window) : '0;
     end
   end
 
@@ -127,10 +169,10 @@ module mgb_loop_datapath
   accum_t velocity_acceleration_q;
 
   always_ff @(posedge clk_i) begin
-    if (active && step_is(step_i, StepDot1)) begin
+    if (active && step_is(step_i, StepVelocityLow)) begin
       velocity_low_q <= {1'b0, filter_q.velocity[31:0]} + {1'b0, filter_q.acceleration[31:0]};
     end
-    if (active && step_is(step_i, StepPowerI)) begin
+    if (active && step_is(step_i, StepVelocityHigh)) begin
       velocity_acceleration_q <= {
         filter_q.velocity[63:32] + filter_q.acceleration[63:32] + 32'(velocity_low_q[32]),
         velocity_low_q[31:0]
@@ -146,13 +188,22 @@ module mgb_loop_datapath
   logic signed [AngleWidth-1:0] code_error;
   operand_t magnitude_difference;
   logic [ShiftWidth-1:0] recip_position;
-  logic [16:0] recip_mantissa;
   logic [15:0] recip_seed;
   accum_t newton;
-  accum_t quotient;
+  accum_t fll_cross;
+  accum_t fll_dot;
 
   // MAC
   logic mac_valid;
+  operand_t next_a;
+  operand_t next_b;
+  logic [ShiftWidth-1:0] next_shift;
+  prompt_t read_prompt_i;
+  logic signed [AngleWidth-1:0] phase_error_next;
+  logic signed [AngleWidth-1:0] code_error_next;
+  logic [16:0] recip_mantissa_next;
+  logic [15:0] recip_seed_next;
+  operand_t average_next;
   operand_t mac_a;
   operand_t mac_b;
   accum_t mac_c;
@@ -168,11 +219,11 @@ module mgb_loop_datapath
   accum_t integral_q;
   accum_t acceleration_q;
   accum_t velocity_q;
-  accum_t base_q;
 
   // Lock detectors and C/N0
-  operand_t average_q;
-  accum_t power_average;
+  logic [EnvelopeWidth-1:0] envelope;
+  accum_t twice_power;
+  operand_t envelope_gain_q;
   logic signed [31:0] filtered_power_q;
   logic signed [31:0] filtered_difference_q;
   logic pll_lock_q;
@@ -185,15 +236,15 @@ module mgb_loop_datapath
       .rst_ni               (rst_ni),
       .run_i                (active),
       .step_i               (step_i),
-      .prompt_i             (scaled_prompt_i),
+      .envelope_i           (envelope),
       .short_i              (short_i),
-      .measured_i           (measured_q),
+      .regular_i            (regular_q),
       .profile_i            (profile_i),
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
       .mac_result_i         (mac_result),
-      .average_o            (average_q),
-      .power_average_o      (power_average),
+      .average_o            (average_next),
+      .twice_power_o        (twice_power),
       .filtered_power_o     (filtered_power_q),
       .filtered_difference_o(filtered_difference_q),
       .pll_lock_o           (pll_lock_q),
@@ -203,154 +254,229 @@ module mgb_loop_datapath
       .power_o              (power_o)
   );
 
-  // MAC issue
+  // The FLL term is dropped in lock when the profile gates it
+  assign fll_gated = profile_i.fll_gate && pll_lock_q;
+
+  // The stored prompt straight from the RAM, in the step before the first MAC operation
+  assign read_prompt_i = rdata_i[PromptWidth-1:0];
+
+  // MAC issue. The multiplier operands and the shift are selected one step ahead into registers,
+  // so that no selection sits in front of the partial products. Operands that a unit delivers
+  // in that same step are taken from the unit's output.
   always_comb begin
     mac_valid = 1'b0;
-    mac_a = '0;
-    mac_b = '0;
     mac_c = '0;
-    mac_shift = '0;
     if (active) begin
       unique case (step_i)
         StepCross1: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'($signed(track_q.prompt_i));
-          mac_b = operand_t'(scaled_prompt_q);
+          mac_c = accum_t'(track_q.cross_sum);
         end
         StepDot1: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'($signed(track_q.prompt_i));
-          mac_b = operand_t'(scaled_prompt_i);
+          mac_c = accum_t'(track_q.dot_sum);
         end
         StepPowerI: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(scaled_prompt_i);
-          mac_b = operand_t'(scaled_prompt_i);
-          mac_shift = 6'd16;
         end
         StepCross: begin
           mac_valid = 1'b1;
-          mac_a = -operand_t'($signed(track_q.prompt_q));
-          mac_b = operand_t'(scaled_prompt_i);
           mac_c = mac_result;
         end
         StepDot: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'($signed(track_q.prompt_q));
-          mac_b = operand_t'(scaled_prompt_q);
           mac_c = mac_result;
         end
         StepPower: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(scaled_prompt_q);
-          mac_b = operand_t'(scaled_prompt_q);
-          mac_shift = 6'd16;
           mac_c = mac_result;
         end
         StepDifference: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(scaled_prompt_q);
-          mac_b = -operand_t'(scaled_prompt_q);
-          mac_shift = 6'd16;
           mac_c = power_i_q;
-        end
-        StepSignal: begin
-          mac_valid = 1'b1;
-          mac_a = average_q;
-          mac_b = average_q;
-          mac_shift = 6'd16;
-        end
-        StepNoise: begin
-          mac_valid = 1'b1;
-          mac_a = average_q;
-          mac_b = -average_q;
-          mac_shift = 6'd16;
-          mac_c = power_average;
         end
         StepLock: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.lock_fraction});
-          mac_b = -operand_t'(filtered_power_q >>> 5);
           mac_c = (accum_t'(filtered_difference_q) >>> 5) <<< 6;
         end
         StepCarrier: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.pll_proportional.mantissa});
-          mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_proportional.shift;
           mac_c = filter_q.velocity;
+        end
+        StepEnvelopeGain: begin
+          mac_valid = 1'b1;
         end
         StepIntegral: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
-          mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_integral.shift;
           mac_c = velocity_acceleration_q;
         end
         StepAcceleration: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.pll_acceleration.mantissa});
-          mac_b = gain_operand(phase_error);
-          mac_shift = profile_i.pll_acceleration.shift;
           mac_c = filter_q.acceleration;
         end
         StepNewton: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(recip_mantissa);
-          mac_b = -operand_t'(recip_seed);
-          mac_shift = 6'd8;
           mac_c = accum_t'(1) <<< 24;
         end
         StepQuotient: begin
           mac_valid = 1'b1;
-          mac_a = magnitude_difference;
-          mac_b = operand_t'(recip_seed);
-          mac_shift = 6'd15;
+        end
+        StepSignal: begin
+          mac_valid = 1'b1;
+          mac_c = -twice_power;
+        end
+        StepNoise: begin
+          mac_valid = 1'b1;
+          mac_c = twice_power <<< 1;
         end
         StepAidLow: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(profile_i.ratio);
-          mac_b = operand_t'(carrier_change_q[7:0]);
-          mac_shift = profile_i.ratio_shift;
           mac_c = filter_q.code_base;
         end
         StepDiscriminator: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(quotient);
-          mac_b = operand_t'(newton);
-          mac_shift = recip_position + 6'd9;
         end
         StepAidHigh: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'(profile_i.ratio);
-          mac_b = operand_t'(carrier_change_q >>> 8);
-          mac_shift = profile_i.ratio_shift - 6'd8;
           mac_c = mac_result;
         end
         StepVelocity: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.fll.mantissa});
-          mac_b = gain_operand(frequency_error);
-          mac_shift = profile_i.fll.shift;
           mac_c = integral_q;
         end
         StepCode: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.dll_proportional.mantissa});
-          mac_b = gain_operand(code_error);
-          mac_shift = profile_i.dll_proportional.shift;
           mac_c = mac_result;
         end
         StepBase: begin
           mac_valid = 1'b1;
-          mac_a = operand_t'({1'b0, profile_i.dll_integral.mantissa});
-          mac_b = gain_operand(code_error);
-          mac_shift = profile_i.dll_integral.shift;
           mac_c = filter_q.code_base;
         end
         default: ;
       endcase
     end
+  end
+
+  always_comb begin
+    next_a = '0;
+    next_b = '0;
+    next_shift = '0;
+    if (active) begin
+      unique case (step_i)
+        StepCross1 - 6'd1: begin
+          next_a = operand_t'(read_prompt_i);
+          next_b = operand_t'(scaled_prompt_q);
+        end
+        StepDot1 - 6'd1: begin
+          next_a = operand_t'($signed(track_q.prompt_i));
+          next_b = operand_t'(scaled_prompt_i);
+        end
+        StepPowerI - 6'd1: begin
+          next_a = operand_t'(scaled_prompt_i);
+          next_b = operand_t'(scaled_prompt_i);
+          next_shift = 6'd16;
+        end
+        StepCross - 6'd1: begin
+          next_a = -operand_t'($signed(track_q.prompt_q));
+          next_b = operand_t'(scaled_prompt_i);
+        end
+        StepDot - 6'd1: begin
+          next_a = operand_t'($signed(track_q.prompt_q));
+          next_b = operand_t'(scaled_prompt_q);
+        end
+        StepPower - 6'd1: begin
+          next_a = operand_t'(scaled_prompt_q);
+          next_b = operand_t'(scaled_prompt_q);
+          next_shift = 6'd16;
+        end
+        StepDifference - 6'd1: begin
+          next_a = operand_t'(scaled_prompt_q);
+          next_b = -operand_t'(scaled_prompt_q);
+          next_shift = 6'd16;
+        end
+        StepLock - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.lock_fraction});
+          next_b = -operand_t'(filtered_power_q >>> 5);
+        end
+        StepCarrier - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.pll_proportional.mantissa});
+          next_b = gain_operand(phase_error_next);
+          next_shift = profile_i.pll_proportional.shift;
+        end
+        StepEnvelopeGain - 6'd1: begin
+          next_a = average_next;
+          next_b = operand_t'(EnvelopeGain);
+          next_shift = 6'd24;
+        end
+        StepIntegral - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
+          next_b = gain_operand(phase_error);
+          next_shift = integral_shift_q;
+        end
+        StepAcceleration - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.pll_acceleration.mantissa});
+          next_b = gain_operand(phase_error);
+          next_shift = acceleration_shift_q;
+        end
+        StepNewton - 6'd1: begin
+          next_a = operand_t'(recip_mantissa_next);
+          next_b = -operand_t'(recip_seed_next);
+          next_shift = 6'd8;
+        end
+        StepQuotient - 6'd1: begin
+          next_a = magnitude_difference;
+          next_b = operand_t'(recip_seed);
+          next_shift = 6'd15;
+        end
+        StepSignal - 6'd1: begin
+          next_a = envelope_gain_q;
+          next_b = envelope_gain_q;
+          next_shift = 6'd15;
+        end
+        StepNoise - 6'd1: begin
+          next_a = envelope_gain_q;
+          next_b = -envelope_gain_q;
+          next_shift = 6'd15;
+        end
+        StepAidLow - 6'd1: begin
+          next_a = operand_t'(profile_i.ratio);
+          next_b = operand_t'(carrier_change_q[7:0]);
+          next_shift = profile_i.ratio_shift;
+        end
+        StepDiscriminator - 6'd1: begin
+          next_a = operand_t'(mac_result);
+          next_b = operand_t'(newton);
+          next_shift = recip_position + 6'd9;
+        end
+        StepAidHigh - 6'd1: begin
+          next_a = operand_t'(profile_i.ratio);
+          next_b = operand_t'(carrier_change_q >>> 8);
+          next_shift = profile_i.ratio_shift - 6'd8;
+        end
+        StepVelocity - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.fll.mantissa});
+          next_b = gain_operand(fll_gated ? '0 : frequency_error);
+          next_shift = velocity_shift_q;
+        end
+        StepCode - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.dll_proportional.mantissa});
+          next_b = gain_operand(code_error_next);
+          next_shift = profile_i.dll_proportional.shift;
+        end
+        StepBase - 6'd1: begin
+          next_a = operand_t'({1'b0, profile_i.dll_integral.mantissa});
+          next_b = gain_operand(code_error);
+          next_shift = base_shift_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mac_a <= next_a;
+    mac_b <= next_b;
+    mac_shift <= next_shift;
   end
 
   mgb_loop_mac #(
@@ -379,40 +505,51 @@ module mgb_loop_datapath
       .late_i                (late_i),
       .tap_shift_i           (profile_i.tap_shift),
       .fll_wide_i            (profile_i.fll_wide),
-      .measured_i            (measured_q),
+      .fll_end_i             (fll_end_q),
       .mac_result_i          (mac_result),
       .prompt_i_o            (scaled_prompt_i),
       .prompt_q_o            (scaled_prompt_q),
+      .envelope_o            (envelope),
       .phase_error_o         (phase_error),
+      .phase_error_next_o    (phase_error_next),
+      .code_error_next_o     (code_error_next),
+      .recip_mantissa_next_o (recip_mantissa_next),
+      .recip_seed_next_o     (recip_seed_next),
       .frequency_error_o     (frequency_error),
       .code_error_o          (code_error),
       .magnitude_difference_o(magnitude_difference),
       .recip_position_o      (recip_position),
-      .recip_mantissa_o      (recip_mantissa),
       .recip_seed_o          (recip_seed),
       .newton_o              (newton),
-      .quotient_o            (quotient)
+      .cross_o               (fll_cross),
+      .dot_o                 (fll_dot)
   );
 
   // Result capture, each at its issue step plus the unit latency
   always_ff @(posedge clk_i) begin
     if (active) begin
       unique case (step_i)
-        6'd9: power_i_q <= mac_result;
-        6'd26: carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
-        6'd27: begin
-          integral_q <= mac_result;
+        StepPowerI + MacLatency: power_i_q <= mac_result;
+        StepCarrier + MacLatency: begin
+          carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
           carrier_change_q <= (CarrierRateWidth + 1)'($signed(
-              carrier_rate_q
+              mac_result[RateFraction+:CarrierRateWidth]
           )) - (CarrierRateWidth + 1)'($signed(
               filter_q.carrier_reference
           ));
         end
-        6'd28: acceleration_q <= mac_result;
-        6'd37: velocity_q <= mac_result;
-        6'd41: base_q <= mac_result;
+        StepAcceleration + MacLatency: acceleration_q <= mac_result;
+        StepIntegral + MacLatency: integral_q <= mac_result;
+        StepVelocity + MacLatency: velocity_q <= mac_result;
         default: ;
       endcase
+    end
+  end
+
+  // The envelope gain leaves the MAC in the step the carrier change is formed
+  always_ff @(posedge clk_i) begin
+    if (active && step_i == StepEnvelopeGain + MacLatency) begin
+      envelope_gain_q <= operand_t'(mac_result);
     end
   end
 
@@ -428,6 +565,7 @@ module mgb_loop_datapath
   logic [Bins*BinWidth-1:0] counts;
   logic align;
   logic [IntCountWidth-1:0] align_count;
+  logic search_enabled;
 
   mgb_loop_bitsync u_bitsync (
       .clk_i          (clk_i),
@@ -441,6 +579,7 @@ module mgb_loop_datapath
       .prompt_i       (scaled_prompt_i),
       .stored_prompt_i(track_q.prompt_i),
       .int_periods_i  (int_periods_i),
+      .advance_i      (track_q.next_length),
       .bit_period_i   (profile_i.bit_period),
       .threshold_i    (profile_i.sync_threshold),
       .position_i     (track_q.bit_position),
@@ -462,8 +601,18 @@ module mgb_loop_datapath
       .sum_o          (bit_sum),
       .histogram_o    (counts),
       .align_o        (align),
-      .int_count_o    (align_count)
+      .int_count_o    (align_count),
+      .search_o       (search_enabled)
   );
+
+  // A locked channel searches the bit edge on one-period integrations until sync
+  logic search;
+  logic command_align;
+  logic [IntCountWidth-1:0] command_count;
+
+  assign search = search_enabled && pll_lock_q && !bit_sync;
+  assign command_align = align || search;
+  assign command_count = align ? align_count : search ? IntCountWidth'(1) : '0;
 
   // New state words
   loop_filter_t filter_next;
@@ -475,12 +624,13 @@ module mgb_loop_datapath
     if (!short_i) begin
       filter_next.velocity = velocity_q;
       filter_next.acceleration = acceleration_q;
-      filter_next.code_base = base_q;
+      filter_next.code_base = mac_result;
     end
 
     track_next = track_q;
     track_next.last_period = period_index_i;
     track_next.period_valid = 1'b1;
+    track_next.next_length = (!short_i && command_align) ? command_count : int_periods_i;
     track_next.bit_position = bit_position;
     track_next.bit_edge = bit_edge;
     track_next.bit_sync = bit_sync;
@@ -489,9 +639,17 @@ module mgb_loop_datapath
     track_next.bit_bad = bit_bad;
     track_next.bit_count = bit_count;
     track_next.bit_sum = bit_sum;
+    track_next.cross_sum = '0;
+    track_next.dot_sum = '0;
+    track_next.fll_count = '0;
     if (short_i) begin
       track_next.prompt_valid = 1'b0;
     end else begin
+      if (measured_q && !fll_end_q) begin
+        track_next.cross_sum = FllSumWidth'(fll_cross);
+        track_next.dot_sum   = FllSumWidth'(fll_dot);
+        track_next.fll_count = fll_count_q;
+      end
       track_next.prompt_i = scaled_prompt_i;
       track_next.prompt_q = scaled_prompt_q;
       track_next.prompt_valid = 1'b1;
@@ -516,21 +674,32 @@ module mgb_loop_datapath
   assign carrier_rate_o = short_i ? '0 : carrier_rate_q;
   // The code rate leaves the MAC in the step the command is loaded
   assign code_rate_o = short_i ? '0 : mac_result[RateFraction+:CodeRateWidth];
-  assign align_o = !short_i && align;
-  assign int_count_o = short_i ? '0 : align_count;
+  assign align_o = !short_i && command_align;
+  assign int_count_o = short_i ? '0 : command_count;
 
   logic unused;
-  assign unused = ^{mac_out_valid, mac_tag, quotient[AccumWidth-1:OperandWidth],
-                    newton[AccumWidth-1:OperandWidth], histogram_q.reserved};
+  assign unused = ^{mac_out_valid, mac_tag, fll_cross[AccumWidth-1:FllSumWidth],
+                    fll_dot[AccumWidth-1:FllSumWidth],                     newton[AccumWidth-1:OperandWidth], histogram_q.reserved};
 
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd11 |-> mac_out_valid && mac_tag == 8'(StepCross));
+                   active && step_i == StepCross + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepCross));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd40 |-> mac_out_valid && mac_tag == 8'(StepCode));
+                   active && step_i == StepEnvelopeGain + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepEnvelopeGain));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd41 |-> mac_out_valid && mac_tag == 8'(StepBase));
+                   active && step_i == StepSignal + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepSignal));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepNoise + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepNoise));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepCommand |-> mac_out_valid && mac_tag == 8'(StepCode));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepBase + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepBase));
 `endif
 
 endmodule

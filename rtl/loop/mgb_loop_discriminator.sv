@@ -9,9 +9,10 @@ module mgb_loop_discriminator
   import mgb_loop_pkg::*;
 #(
     localparam int unsigned OperandWidth = 25,
-    localparam int unsigned AccumWidth   = 64,
-    localparam int unsigned AngleWidth   = 16,
-    localparam int unsigned ShiftWidth   = 6
+    localparam int unsigned AccumWidth = 64,
+    localparam int unsigned AngleWidth = 16,
+    localparam int unsigned ShiftWidth = 6,
+    localparam int unsigned MagnitudeWidth = 27
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,7 +25,7 @@ module mgb_loop_discriminator
     input logic [63:0] late_i,
     input logic [ 2:0] tap_shift_i,
     input logic        fll_wide_i,
-    input logic        measured_i,
+    input logic        fll_end_i,
 
     // MAC results
     input logic signed [AccumWidth-1:0] mac_result_i,
@@ -32,21 +33,25 @@ module mgb_loop_discriminator
     // Scaled prompt
     output logic signed [PromptWidth-1:0] prompt_i_o,
     output logic signed [PromptWidth-1:0] prompt_q_o,
+    output logic [MagnitudeWidth-1:0] envelope_o,
 
     // Discriminators and the normalization operands
     output logic signed [AngleWidth-1:0] phase_error_o,
+    output logic signed [AngleWidth-1:0] phase_error_next_o,
+    output logic signed [AngleWidth-1:0] code_error_next_o,
+    output logic [16:0] recip_mantissa_next_o,
+    output logic [15:0] recip_seed_next_o,
     output logic signed [AngleWidth-1:0] frequency_error_o,
     output logic signed [AngleWidth-1:0] code_error_o,
     output logic signed [OperandWidth-1:0] magnitude_difference_o,
     output logic [ShiftWidth-1:0] recip_position_o,
-    output logic [16:0] recip_mantissa_o,
     output logic [15:0] recip_seed_o,
     output logic signed [AccumWidth-1:0] newton_o,
-    output logic signed [AccumWidth-1:0] quotient_o
+    output logic signed [AccumWidth-1:0] cross_o,
+    output logic signed [AccumWidth-1:0] dot_o
 );
 
   localparam int unsigned CordicWidth = 24;
-  localparam int unsigned MagnitudeWidth = 27;
   localparam int unsigned ArgumentWidth = 48;
   localparam int unsigned NormLimit = 22;
 
@@ -54,16 +59,6 @@ module mgb_loop_discriminator
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [AccumWidth-1:0] accum_t;
   typedef logic [7:0] tag_t;
-
-  // Steps
-  localparam logic [StepWidth-1:0] StepScale = 6'd1;
-  localparam logic [StepWidth-1:0] StepCordicEarly = 6'd2;
-  localparam logic [StepWidth-1:0] StepCordicLate = 6'd3;
-  localparam logic [StepWidth-1:0] StepCordicPrompt = 6'd4;
-  localparam logic [StepWidth-1:0] StepCordicFrequency = 6'd15;
-  localparam logic [StepWidth-1:0] StepNormalize = 6'd13;
-  localparam logic [StepWidth-1:0] StepShift = 6'd14;
-  localparam logic [StepWidth-1:0] StepRecip = 6'd21;
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
@@ -115,15 +110,15 @@ module mgb_loop_discriminator
   logic [CordicWidth-1:0] frequency_x_q;
   logic [CordicWidth-1:0] frequency_y_q;
   logic frequency_zero_q;
-  logic [ArgumentWidth-1:0] ones;
+  logic [AccumWidth-1:0] ones;
   logic [ShiftWidth-1:0] ones_length;
 
-  assign ones = ArgumentWidth'(cross_q ^ {AccumWidth{cross_q[AccumWidth-1]}}) |
-      ArgumentWidth'(dot_q ^ {AccumWidth{dot_q[AccumWidth-1]}});
+  assign ones = (cross_q ^ {AccumWidth{cross_q[AccumWidth-1]}}) |
+      (dot_q ^ {AccumWidth{dot_q[AccumWidth-1]}});
 
   always_comb begin
     ones_length = '0;
-    for (int i = 0; i < ArgumentWidth; i++) begin
+    for (int i = 0; i < AccumWidth; i++) begin
       if (ones[i]) begin
         ones_length = ShiftWidth'(i + 1);
       end
@@ -235,48 +230,55 @@ module mgb_loop_discriminator
   logic signed [AngleWidth-1:0] code_error_q;
   logic recip_zero_q;
   logic [ShiftWidth-1:0] recip_position_q;
-  logic [16:0] recip_mantissa_q;
   logic [15:0] recip_seed_q;
   accum_t newton_q;
-  accum_t quotient_q;
 
   always_ff @(posedge clk_i) begin
     if (active) begin
       unique case (step_i)
-        6'd11:   cross_q <= mac_result_i;
-        6'd12:   dot_q <= mac_result_i;
-        6'd19:   early_magnitude_q <= cordic_magnitude;
-        6'd20: begin
+        StepCross + MacLatency: cross_q <= mac_result_i;
+        StepDot + MacLatency: dot_q <= mac_result_i;
+        StepCordicEarly + CordicLatency: early_magnitude_q <= cordic_magnitude;
+        StepCordicLate + CordicLatency: begin
           magnitude_sum_q <= (MagnitudeWidth + 1)'(early_magnitude_q) +
               (MagnitudeWidth + 1)'(cordic_magnitude);
           magnitude_difference_q <= operand_t'((MagnitudeWidth + 1)'(early_magnitude_q) -
                                                (MagnitudeWidth + 1)'(cordic_magnitude));
         end
-        6'd21:   phase_error_q <= prompt_zero_q ? '0 : cordic_angle;
-        6'd24: begin
+        StepCordicPrompt + CordicLatency: phase_error_q <= prompt_zero_q ? '0 : cordic_angle;
+        StepRecip + RecipLatency: begin
           recip_zero_q <= recip_zero;
           recip_position_q <= recip_position;
-          recip_mantissa_q <= recip_mantissa;
           recip_seed_q <= recip_seed;
         end
-        6'd29:   newton_q <= mac_result_i;
-        6'd30:   quotient_q <= mac_result_i;
-        6'd32:   frequency_error_q <= (frequency_zero_q || !measured_i) ? '0 : cordic_angle;
-        6'd35:   code_error_q <= recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
+        StepNewton + MacLatency: newton_q <= mac_result_i;
+        StepCordicFrequency + CordicLatency: begin
+          frequency_error_q <= (frequency_zero_q || !fll_end_i) ? '0 : cordic_angle;
+        end
+        StepDiscriminator + MacLatency: begin
+          code_error_q <= recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
+        end
         default: ;
       endcase
     end
   end
 
+  assign envelope_o = cordic_magnitude;
+  assign cross_o = cross_q;
+  assign dot_o = dot_q;
   assign phase_error_o = phase_error_q;
+
+  // The same results in the step they leave their units, for the MAC's operand registers
+  assign phase_error_next_o = prompt_zero_q ? '0 : cordic_angle;
+  assign code_error_next_o = recip_zero_q ? '0 : mac_result_i[AngleWidth-1:0];
+  assign recip_mantissa_next_o = recip_mantissa;
+  assign recip_seed_next_o = recip_seed;
   assign frequency_error_o = frequency_error_q;
   assign code_error_o = code_error_q;
   assign magnitude_difference_o = magnitude_difference_q;
   assign recip_position_o = recip_position_q;
-  assign recip_mantissa_o = recip_mantissa_q;
   assign recip_seed_o = recip_seed_q;
   assign newton_o = newton_q;
-  assign quotient_o = quotient_q;
 
   logic unused;
   assign unused = ^{cordic_out_valid, cordic_tag, recip_out_valid, recip_tag};
@@ -284,13 +286,14 @@ module mgb_loop_discriminator
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd21 |-> cordic_out_valid &&
+                   active && step_i == StepCordicPrompt + CordicLatency |-> cordic_out_valid &&
                    cordic_tag == 8'(StepCordicPrompt));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd32 |-> cordic_out_valid &&
+                   active && step_i == StepCordicFrequency + CordicLatency |-> cordic_out_valid &&
                    cordic_tag == 8'(StepCordicFrequency));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == 6'd24 |-> recip_out_valid && recip_tag == 8'(StepRecip));
+                   active && step_i == StepRecip + RecipLatency |->
+                   recip_out_valid && recip_tag == 8'(StepRecip));
   assert property (@(posedge clk_i) disable iff (!rst_ni) active && step_i == StepShift |-> $signed(
       dot_q >>> norm_shift_q
   ) >= -(64'sd1 <<< 22) && $signed(
