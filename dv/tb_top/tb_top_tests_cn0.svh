@@ -422,7 +422,7 @@ task automatic test_lock_recovery();
   for (int k = 0; k < 2; k++) check_outage(k, 512 * gone, 512 * back[k]);
   for (int k = 0; k < 3; k++) begin
     check_bits_between(k, k, 0, 512 * gone);
-    check_bits_between(k, k, 512 * (back[k] + 2000), '1);
+    check_bits_between(k, k, 512 * (back[k < 2 ? k : 1] + 2000), '1);
   end
   check_final_status(40.0);
 endtask

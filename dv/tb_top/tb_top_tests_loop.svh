@@ -435,7 +435,9 @@ task automatic finish_checked();
 endtask
 
 // The last measurement of every watched channel reports PLL and code lock
-// and a C/N0 within 3 dB of the signal's
+// and a C/N0 within 5.5 dB of the signal's: one window of 32 updates lies
+// within four spreads of about 1.2 dB (loop engine specification, "C/N0
+// estimate"), and the correlator loses about 0.5 dB.
 function automatic void check_final_status(real cn0);
   mgb_record_t last[int];
   foreach (meas_kept[k]) last[int'(meas_kept[k].header.channel)] = meas_kept[k];
@@ -447,7 +449,7 @@ function automatic void check_final_status(real cn0);
     end
     expect_true(status_pll_lock(last[c]), $sformatf("channel %0d: PLL lock not reported at the end", c));
     expect_true(status_code_lock(last[c]), $sformatf("channel %0d: code lock not reported at the end", c));
-    if (fabs(status_cn0(last[c]) - cn0) > 3.0)
+    if (fabs(status_cn0(last[c]) - cn0) > 5.5)
       fail($sformatf("channel %0d: C/N0 reported %0.2f dB-Hz, the signal has %0.1f", c, status_cn0(last[c]), cn0));
   end
 endfunction
