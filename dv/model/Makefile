@@ -8,7 +8,11 @@ SEEDS ?= 200
 SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_loop.cpp \
            $(ROOT)/dv/model/mgb_model_selftest.cpp
 
-.PHONY: test build run clean
+VROOT := $(shell verilator --getenv VERILATOR_ROOT 2> /dev/null)
+WINDOWS ?= 8
+SEED ?= 1
+
+.PHONY: test build run clean sweep
 
 build: $(BUILD)/mgb_model_selftest
 
@@ -20,6 +24,23 @@ test: build run
 
 run:
 	$(BUILD)/mgb_model_selftest $(SEEDS)
+
+# C/N0 sweep of the hardware loops on the model and the front-end model, every
+# integration length with static and dynamic Doppler; a case that fails its
+# bound fails the target
+$(BUILD)/mgb_loop_sweep: $(ROOT)/dv/model/mgb_loop_sweep.cpp $(ROOT)/dv/model/mgb_model.cpp \
+    $(ROOT)/dv/model/mgb_model_loop.cpp $(ROOT)/dv/plant/mgb_fe_model.cpp $(wildcard $(ROOT)/dv/model/*.h)
+	mkdir -p $(BUILD)
+	g++ -O2 -std=c++17 -Wall -Wextra -I$(ROOT)/dv/model -I$(VROOT)/include/vltstd -o $@ \
+	  $(ROOT)/dv/model/mgb_loop_sweep.cpp $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_loop.cpp \
+	  $(ROOT)/dv/plant/mgb_fe_model.cpp
+
+sweep: $(BUILD)/mgb_loop_sweep
+	@failed=0; \
+	for p in 1 2 4 5 10 20; do \
+	  for d in 0 1; do $(BUILD)/mgb_loop_sweep $$p $$d $(WINDOWS) $(SEED) || failed=1; done; \
+	done; \
+	test $$failed -eq 0
 
 clean:
 	rm -rf $(BUILD)

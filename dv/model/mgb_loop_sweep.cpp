@@ -1,0 +1,277 @@
+// C/N0 sweep of the hardware loops on the reference model and the front-end model
+//
+// The model is bit-exact with the engine, so this runs the long sweep of the
+// top-level test cn0_sweep_* in a fraction of its time: C/A channels on
+// bit-aligned N-period integrations with edge search, 30 to 50 dB-Hz, static
+// or dynamic Doppler, every window of 32 updates against the bound of the loop
+// engine specification ("C/N0 estimate", "Bound").
+
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "mgb_model.h"
+
+extern "C" {
+int mgb_fe_create(double sample_rate_hz, unsigned seed);
+int mgb_fe_ca_g2_init(int prn);
+int mgb_fe_sat_ca(int handle, int sat, int prn);
+int mgb_fe_sat_signal(int handle, int sat, double cn0_dbhz, double chip_rate_hz, double code_phase_chips,
+                      double carrier_phase_cycles, int data_on, int chips_per_bit);
+int mgb_fe_sat_dynamics(int handle, int sat, double doppler_hz, double rate_hz_s, double jerk_hz_s2,
+                        long long at_index);
+int mgb_fe_next(int handle);
+void mgb_fe_accept(int handle);
+int mgb_fe_truth(int handle, int sat, long long index, double *code_phase, double *code_chips,
+                 double *carrier_phase, double *doppler_hz, double *code_rate_hz, int *data);
+}
+
+namespace {
+
+constexpr double kFs = 2.048e6;
+constexpr double kChipRate = 1.023e6;
+constexpr int kWindow = 5;
+const int kPrns[8] = {3, 8, 11, 16, 20, 24, 28, 32};
+const double kDopplers[8] = {-3500.0, 2700.0, -1900.0, 1600.0, -2400.0, 3200.0, -3100.0, 2000.0};
+
+// bias and spread of one window of 32 updates, the specification's table
+const double kBias[6][5] = {{2.56, 0.61, 0.13, 0.03, -0.05}, {1.13, 0.22, 0.04, 0.02, -0.02},
+                            {0.42, 0.13, 0.07, -0.07, -0.03}, {0.30, 0.06, -0.04, 0.01, 0.03},
+                            {0.16, 0.00, 0.04, 0.00, -0.07}, {0.06, 0.01, -0.02, 0.03, -0.04}};
+const double kSpread[6][5] = {{1.39, 1.32, 1.23, 1.17, 1.13}, {1.34, 1.26, 1.13, 1.15, 1.12},
+                              {1.32, 1.22, 1.14, 1.14, 1.12}, {1.31, 1.19, 1.12, 1.16, 1.13},
+                              {1.18, 1.12, 1.11, 1.13, 1.10}, {1.18, 1.16, 1.14, 1.10, 1.13}};
+
+struct Truth {
+  double code_phase, chips, carrier_phase, doppler, code_rate;
+  int data;
+};
+
+Truth truth(int fe, int sat, long long n) {
+  Truth t;
+  mgb_fe_truth(fe, sat, n, &t.code_phase, &t.chips, &t.carrier_phase, &t.doppler, &t.code_rate, &t.data);
+  return t;
+}
+
+// largest shift whose mantissa stays below 1024, as the specification's "Profiles" tells software
+uint32_t gain_field(double value) {
+  if (value <= 0.0) return 0;
+  for (int s = 63; s >= 0; --s) {
+    const double m = value * std::ldexp(1.0, s - 8);
+    if (m + 0.5 < 1024.0) return uint32_t(s) << 10 | uint32_t(std::floor(m + 0.5));
+  }
+  return 1023;
+}
+
+int window_bias(int w) {
+  const int table[8] = {0, 2183, 730, 315, 148, 72, 35, 17};
+  return table[w & 7];
+}
+
+// the profile words of the top-level test's sweep design for N periods
+void profile(int periods, bool third, uint32_t w[8]) {
+  const double t = periods * 1.0e-3;
+  const double pll = periods == 1 ? 15.0 : periods == 2 ? 12.0 : periods <= 5 ? 10.0 : periods == 10 ? 6.0 : 3.0;
+  const double dll = periods <= 2 ? 1.0 : 0.5;
+  const double carrier = 4294967296.0 / kFs, code = 17179869184.0 / kFs;
+  double k1, k2, k3 = 0.0;
+  if (third) {
+    const double wn = pll / 0.7845;
+    k1 = 2.4 * wn;
+    k2 = 1.1 * t * wn * wn;
+    k3 = t * t * wn * wn * wn;
+  } else {
+    const double wn = pll / 0.53;
+    k1 = 1.414 * wn;
+    k2 = t * wn * wn;
+  }
+  const double c1 = 4.0 * dll * 0.75;
+  const double ratio = kChipRate / 1575.42e6;
+  int as = 8;
+  while (as < 63 && ratio * std::ldexp(1.0, 16 + as + 1) + 0.5 < 16777216.0) ++as;
+  const uint32_t am = uint32_t(std::floor(ratio * std::ldexp(1.0, 16 + as) + 0.5));
+  const int t_offset = int(-10.0 * std::log10(t) * 256.0 + 0.5);
+  const int floor_db = int(std::ceil(1.24 - 10.0 * std::log10(t) - window_bias(kWindow) / 256.0));
+  for (int k = 0; k < 8; ++k) w[k] = 0;
+  w[0] = gain_field(k2 * carrier) << 16 | gain_field(k1 * carrier);
+  w[1] = gain_field(k3 * carrier);
+  w[2] = gain_field(c1 * code);
+  w[3] = uint32_t(as) << 24 | am;
+  w[4] = 38u << 18 | 4u << 15 | uint32_t(kWindow) << 12 | 8u << 8 | 20u << 3;
+  w[5] = 3u << 24 | uint32_t(floor_db + 5) << 16 | (uint32_t(t_offset) & 0xffff);
+}
+
+struct Case {
+  double cn0;
+  std::vector<double> estimates;
+  double loss = 0.0, square = 0.0;
+  int samples = 0;
+  double last = -1.0;
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  if (argc < 3) {
+    std::fprintf(stderr, "usage: %s PERIODS DYNAMIC [WINDOWS] [SEED] [TRACE_CHANNEL]\n", argv[0]);
+    return 2;
+  }
+  const int periods = std::atoi(argv[1]);
+  const bool dynamic = std::atoi(argv[2]) != 0;
+  const int windows = argc > 3 ? std::atoi(argv[3]) : 8;
+  const unsigned seed = argc > 4 ? unsigned(std::atoi(argv[4])) : 1;
+  const int trace = argc > 5 ? std::atoi(argv[5]) : -1;
+  const int cases = 5;
+
+  const int fe = mgb_fe_create(kFs, seed);
+  double power = 0.0;
+  std::vector<Case> result(cases);
+  for (int k = 0; k < cases; ++k) {
+    result[k].cn0 = 30.0 + 5.0 * k;
+    power += std::pow(10.0, result[k].cn0 / 10.0);
+    mgb_fe_sat_ca(fe, k, kPrns[k]);
+    mgb_fe_sat_signal(fe, k, result[k].cn0, kChipRate, 41.3 + 123.9 * k + 20460.0, 0.1 * k, 1, 20460);
+    mgb_fe_sat_dynamics(fe, k, kDopplers[(k + periods) % 8], dynamic ? ((k % 2) ? -6.0 : 6.0) : 0.0, 0.0, -1);
+  }
+
+  mgb::Model model;
+  model.set_option(mgb::kOptLoopEngine, 1);
+  model.set_option(mgb::kOptLoopStaleEvent, 0);
+  mgb::Signal ca;
+  ca.length = 1023;
+  ca.l1_length = 10;
+  ca.l1_taps = 0x204;
+  ca.l2_length = 10;
+  ca.l2_taps = 0x3a6;
+  model.set_signal(0, ca);
+  uint32_t words[8];
+  profile(periods, dynamic, words);
+  model.set_profile(0, words);
+
+  // commits at block 4 on the satellites' bit edges, within a hertz and 0.03 chip
+  const uint64_t target = 4;
+  for (int k = 0; k < cases; ++k) {
+    const Truth t = truth(fe, k, long(512 * target));
+    mgb::Commit c;
+    c.channel = k;
+    c.start = true;
+    c.target = target;
+    c.cfg.signal = 0;
+    c.cfg.int_periods = periods;
+    const int taps[5] = {128, 64, 0, -64, -128};
+    for (int j = 0; j < 5; ++j) c.cfg.tap_offset[j] = taps[j];
+    c.cfg.lfsr1_init = 0x3ff;
+    c.cfg.lfsr2_init = uint32_t(mgb_fe_ca_g2_init(kPrns[k]));
+    c.cfg.loop_profile = 0;
+    c.cfg.loop_mode = 1;
+    double p = t.code_phase + 0.03;
+    if (p >= 1023.0) p -= 1023.0;
+    c.track.code_index = uint32_t(std::floor(p));
+    c.track.code_frac = uint32_t((p - std::floor(p)) * 4294967296.0);
+    c.track.code_rate = uint32_t(t.code_rate / kFs * 4294967296.0 + 0.5);
+    c.track.carrier_rate = uint32_t(int32_t(std::lround((t.doppler + 1.0) / kFs * 4294967296.0)));
+    const double phase = t.carrier_phase + 0.02;
+    c.track.carrier_phase = uint64_t((phase - std::floor(phase)) * 4294967296.0);
+    const long next_epoch = long(std::ceil(t.chips / 1023.0));
+    int count = 1;
+    while ((next_epoch + count - 1) % periods != 0) ++count;
+    c.track.int_count = count;
+    const mgb::LfsrState st = model.lfsr_behind(0, c.cfg.lfsr1_init, c.cfg.lfsr2_init, c.track.code_index);
+    c.track.lfsr1_state = st.state1;
+    c.track.lfsr2_state = st.state2;
+    c.track.lfsr1_count = st.count1;
+    c.track.lfsr2_count = st.count2;
+    if (model.commit(c) != mgb::kCommitOk) {
+      std::printf("FAIL commit of channel %d refused\n", k);
+      return 1;
+    }
+  }
+  model.epoch_schedule(true, 512 * (target + 4) + 117, 4096);
+
+  const long settle_ms = 200;
+  const long run_ms = settle_ms + 600 + long(periods) * (1 << kWindow) * (windows + 1);
+  const uint64_t blocks = uint64_t(run_ms) * 4 + 16;
+  const uint64_t from = 512 * (target + 4 * settle_ms);
+  for (uint64_t b = 0; b < blocks; ++b) {
+    for (int w = 0; w < 64; ++w) {
+      uint64_t word = 0;
+      for (int lane = 0; lane < 8; ++lane) {
+        const int s = mgb_fe_next(fe);
+        mgb_fe_accept(fe);
+        // the front end gives I in the high nibble, a sample word holds it in the low one
+        word |= uint64_t(((s >> 4) & 0xf) | ((s & 0xf) << 4)) << (8 * lane);
+      }
+      model.put_word(b * 64 + w, word);
+    }
+    model.block(mgb::kBlockReady, b);
+    mgb::Record r;
+    while (model.pop(mgb::kRingDump, r)) {
+    }
+    while (model.pop(mgb::kRingEvent, r)) {
+    }
+    while (model.pop(mgb::kRingMeas, r)) {
+      const int c = int((r.beat[0] >> 8) & 63);
+      if (c >= cases) continue;
+      Case &e = result[c];
+      if (trace == c && r.beat[1] % (4096 * 10) < 4096) {
+        const Truth t = truth(fe, c, long(r.beat[1]));
+        double ph = t.carrier_phase - double(uint32_t(r.beat[2])) / 4294967296.0;
+        ph -= 0.5 * std::floor(2.0 * ph + 0.5);
+        const double f = double(int32_t(uint32_t(r.beat[3]))) / 4294967296.0 * kFs - t.doppler;
+        std::printf("TRACE n=%llu ms=%.0f dfreq=%.2f phase=%.3f cn0=%.2f pll=%d sync=%d pos=%d edge=%d\n",
+                    (unsigned long long)r.beat[1], r.beat[1] / 2048.0, f, ph, double(r.beat[6] & 0xffff) / 256.0,
+                    int(r.beat[6] >> 16 & 1), int(r.beat[6] >> 18 & 1), int(r.beat[6] >> 32 & 31),
+                    int(r.beat[6] >> 40 & 31));
+      }
+      const double v = double(r.beat[6] & 0xffff) / 256.0;
+      if (r.beat[1] >= from && v != e.last) e.estimates.push_back(v);
+      e.last = v;
+      if (r.beat[1] < from) continue;
+      const Truth t = truth(fe, c, long(r.beat[1]));
+      double tau = t.code_phase - (double((r.beat[4] >> 32) & 0xffffff) + double(uint32_t(r.beat[4])) / 4294967296.0);
+      if (tau > 511.5) tau -= 1023.0;
+      if (tau < -511.5) tau += 1023.0;
+      e.loss += 20.0 * std::log10(1.0 - std::fabs(tau));
+      e.square += tau * tau;
+      ++e.samples;
+    }
+  }
+  const std::string warnings = model.take_warnings();
+  if (!warnings.empty()) std::printf("model warnings:\n%s", warnings.c_str());
+
+  // the prompt's C/N0: carrier table 0.185 dB, quantization 0.050 dB, the other
+  // satellites' power as noise and the code offset of the prompt
+  const int row = periods == 1 ? 0 : periods == 2 ? 1 : periods == 4 ? 2 : periods == 5 ? 3 : periods == 10 ? 4 : 5;
+  int failures = 0;
+  for (int k = 0; k < cases; ++k) {
+    Case &e = result[k];
+    const int n = int(e.estimates.size());
+    const double offset_loss = e.samples ? e.loss / e.samples : 0.0;
+    const double prompt = e.cn0 - 0.185 - 0.050 -
+                          10.0 * std::log10(1.0 + (power - std::pow(10.0, e.cn0 / 10.0)) / kFs) + offset_loss;
+    double mean = 0.0, spread = 0.0;
+    for (double v : e.estimates) mean += v - prompt;
+    if (n) mean /= n;
+    for (double v : e.estimates) spread += (v - prompt - mean) * (v - prompt - mean);
+    if (n > 1) spread = std::sqrt(spread / (n - 1));
+    const double bias = kBias[row][k], sigma = kSpread[row][k];
+    const double limit = (k == 0 ? 3.0 : 0.7) + 3.0 * sigma / std::sqrt(double(n ? n : 1));
+    int outside = 0;
+    for (double v : e.estimates) outside += std::fabs(v - prompt - bias) > 4.0 * sigma;
+    const bool ok = n > 0 && std::fabs(mean) <= limit && outside == 0;
+    failures += !ok;
+    std::printf("CN0 periods=%d dynamic=%d cn0=%.1f prompt=%.2f windows=%d bias=%+.2f spread=%.2f "
+                "limit=%.2f outside=%d code_rms=%.4f %s\n",
+                periods, dynamic, e.cn0, prompt, n, mean, spread, limit, outside,
+                e.samples ? std::sqrt(e.square / e.samples) : 0.0, ok ? "ok" : "FAIL");
+    if (!ok) {
+      std::printf("  windows:");
+      for (double v : e.estimates) std::printf(" %.2f", v);
+      std::printf("\n");
+    }
+  }
+  std::printf("%d passed, %d failed\n", cases - failures, failures);
+  return failures ? 1 : 0;
+}
