@@ -12,7 +12,7 @@ VROOT := $(shell verilator --getenv VERILATOR_ROOT 2> /dev/null)
 WINDOWS ?= 8
 SEED ?= 1
 
-.PHONY: test build run clean sweep
+.PHONY: test build run clean sweep pull-sweep
 
 build: $(BUILD)/mgb_model_selftest
 
@@ -39,6 +39,14 @@ sweep: $(BUILD)/mgb_loop_sweep
 	@failed=0; \
 	for p in 1 2 4 5 10 20; do \
 	  for d in 0 1; do $(BUILD)/mgb_loop_sweep $$p $$d $(WINDOWS) $(SEED) || failed=1; done; \
+	done; \
+	test $$failed -eq 0
+
+# pull-in sweep of the same kind: both PLL orders, code errors of -0.5, 0 and +0.5 chip
+pull-sweep: $(BUILD)/mgb_loop_sweep
+	@failed=0; \
+	for o in 2 3; do \
+	  for c in -0.5 0 0.5; do $(BUILD)/mgb_loop_sweep pull $$o $$c $(SEED) || failed=1; done; \
 	done; \
 	test $$failed -eq 0
 

@@ -1,10 +1,14 @@
-// C/N0 sweep of the hardware loops on the reference model and the front-end model
+// Sweeps of the hardware loops on the reference model and the front-end model
 //
-// The model is bit-exact with the engine, so this runs the long sweep of the
-// top-level test cn0_sweep_* in a fraction of its time: C/A channels on
-// bit-aligned N-period integrations with edge search, 30 to 50 dB-Hz, static
-// or dynamic Doppler, every window of 32 updates against the bound of the loop
-// engine specification ("C/N0 estimate", "Bound").
+// The model is bit-exact with the engine, so this runs the long sweeps of the
+// top-level tests cn0_sweep_* and pull_in_sweep_* in a fraction of their
+// time. The C/N0 sweep runs C/A channels on bit-aligned N-period
+// integrations with edge search at 30 to 50 dB-Hz, static or dynamic
+// Doppler, and checks every window of 32 updates against the bound of the
+// loop engine specification ("C/N0 estimate", "Bound"). The pull-in sweep
+// starts channels from -250 to +250 Hz and a code error, switches them to
+// the tracking profile 100 ms into a lasting PLL lock and checks the bound
+// of the specification's "Pull-in" paragraph and the tracking after it.
 
 #include <cmath>
 #include <cstdio>
@@ -70,24 +74,34 @@ int window_bias(int w) {
   return table[w & 7];
 }
 
-// the profile words of the top-level test's sweep design for N periods
-void profile(int periods, bool third, uint32_t w[8]) {
-  const double t = periods * 1.0e-3;
-  const double pll = periods == 1 ? 15.0 : periods == 2 ? 12.0 : periods <= 5 ? 10.0 : periods == 10 ? 6.0 : 3.0;
-  const double dll = periods <= 2 ? 1.0 : 0.5;
+// a loop design as the top-level tests write it into a profile
+struct Design {
+  int periods = 1;
+  double pll = 15.0, fll = 0.0, dll = 1.0;
+  bool third = false, dll_second = false, pull = false;
+};
+
+void profile(const Design &d, uint32_t w[8]) {
+  const double t = d.periods * 1.0e-3;
   const double carrier = 4294967296.0 / kFs, code = 17179869184.0 / kFs;
-  double k1, k2, k3 = 0.0;
-  if (third) {
-    const double wn = pll / 0.7845;
+  double k1, k2, k3 = 0.0, c1, c2 = 0.0;
+  if (d.third) {
+    const double wn = d.pll / 0.7845;
     k1 = 2.4 * wn;
     k2 = 1.1 * t * wn * wn;
     k3 = t * t * wn * wn * wn;
   } else {
-    const double wn = pll / 0.53;
+    const double wn = d.pll / 0.53;
     k1 = 1.414 * wn;
     k2 = t * wn * wn;
   }
-  const double c1 = 4.0 * dll * 0.75;
+  if (d.dll_second) {
+    const double wn = d.dll / 0.53;
+    c1 = 1.414 * wn * 0.75;
+    c2 = t * wn * wn * 0.75;
+  } else {
+    c1 = 4.0 * d.dll * 0.75;
+  }
   const double ratio = kChipRate / 1575.42e6;
   int as = 8;
   while (as < 63 && ratio * std::ldexp(1.0, 16 + as + 1) + 0.5 < 16777216.0) ++as;
@@ -96,11 +110,217 @@ void profile(int periods, bool third, uint32_t w[8]) {
   const int floor_db = int(std::ceil(1.24 - 10.0 * std::log10(t) - window_bias(kWindow) / 256.0));
   for (int k = 0; k < 8; ++k) w[k] = 0;
   w[0] = gain_field(k2 * carrier) << 16 | gain_field(k1 * carrier);
-  w[1] = gain_field(k3 * carrier);
-  w[2] = gain_field(c1 * code);
+  w[1] = gain_field(4.0 * d.fll * carrier) << 16 | gain_field(k3 * carrier);
+  w[2] = gain_field(c2 * code) << 16 | gain_field(c1 * code);
   w[3] = uint32_t(as) << 24 | am;
   w[4] = 38u << 18 | 4u << 15 | uint32_t(kWindow) << 12 | 8u << 8 | 20u << 3;
+  // the pull-in setting: whole-cycle angle, gate, window of 8 pairs
+  if (d.pull) w[4] |= 1u << 24 | 1u << 25 | 3u << 26;
   w[5] = 3u << 24 | uint32_t(floor_db + 5) << 16 | (uint32_t(t_offset) & 0xffff);
+}
+
+// the sweep design of the C/N0 test for N periods
+Design sweep_design(int periods, bool dynamic) {
+  Design d;
+  d.periods = periods;
+  d.pll = periods == 1 ? 15.0 : periods == 2 ? 12.0 : periods <= 5 ? 10.0 : periods == 10 ? 6.0 : 3.0;
+  d.dll = periods <= 2 ? 1.0 : 0.5;
+  d.third = dynamic;
+  return d;
+}
+
+mgb::Signal ca_signal() {
+  mgb::Signal ca;
+  ca.length = 1023;
+  ca.l1_length = 10;
+  ca.l1_taps = 0x204;
+  ca.l2_length = 10;
+  ca.l2_taps = 0x3a6;
+  return ca;
+}
+
+// a C/A hardware-loop commit from a track
+mgb::Commit ca_commit(mgb::Model &model, int channel, int prn, int periods, int slot, uint64_t target) {
+  mgb::Commit c;
+  c.channel = channel;
+  c.start = true;
+  c.target = target;
+  c.cfg.signal = 0;
+  c.cfg.int_periods = periods;
+  const int taps[5] = {128, 64, 0, -64, -128};
+  for (int j = 0; j < 5; ++j) c.cfg.tap_offset[j] = taps[j];
+  c.cfg.lfsr1_init = 0x3ff;
+  c.cfg.lfsr2_init = uint32_t(mgb_fe_ca_g2_init(prn));
+  c.cfg.loop_profile = slot;
+  c.cfg.loop_mode = 1;
+  c.track.int_count = 1;
+  (void)model;
+  return c;
+}
+
+void fill_lfsr(mgb::Model &model, mgb::Commit &c) {
+  const mgb::LfsrState st = model.lfsr_behind(0, c.cfg.lfsr1_init, c.cfg.lfsr2_init, c.track.code_index);
+  c.track.lfsr1_state = st.state1;
+  c.track.lfsr2_state = st.state2;
+  c.track.lfsr1_count = st.count1;
+  c.track.lfsr2_count = st.count2;
+}
+
+// one block of front-end samples into the model
+void feed_block(int fe, mgb::Model &model, uint64_t b) {
+  for (int w = 0; w < 64; ++w) {
+    uint64_t word = 0;
+    for (int lane = 0; lane < 8; ++lane) {
+      const int s = mgb_fe_next(fe);
+      mgb_fe_accept(fe);
+      // the front end gives I in the high nibble, a sample word holds it in the low one
+      word |= uint64_t(((s >> 4) & 0xf) | ((s & 0xf) << 4)) << (8 * lane);
+    }
+    model.put_word(b * 64 + w, word);
+  }
+}
+
+double phase_error(const Truth &t, const mgb::Record &r) {
+  double e = t.carrier_phase - double(uint32_t(r.beat[2])) / 4294967296.0;
+  return e - 0.5 * std::floor(2.0 * e + 0.5);
+}
+
+double code_error(const Truth &t, const mgb::Record &r) {
+  double tau = t.code_phase - (double((r.beat[4] >> 32) & 0xffffff) + double(uint32_t(r.beat[4])) / 4294967296.0);
+  if (tau > 511.5) tau -= 1023.0;
+  if (tau < -511.5) tau += 1023.0;
+  return tau;
+}
+
+// Pull-in from -250 to +250 Hz with one PLL order and one code error at 40 dB-Hz with
+// data bits, a switch to the tracking profile 100 ms into a lasting PLL lock, and 1.3 s
+// of tracking after it, as the top-level test pull_in_sweep_* does
+int run_pull(bool third, double cerr, unsigned seed) {
+  const int cases = 5;
+  const int fe = mgb_fe_create(kFs, seed);
+  for (int k = 0; k < cases; ++k) {
+    mgb_fe_sat_ca(fe, k, kPrns[k]);
+    mgb_fe_sat_signal(fe, k, 40.0, kChipRate, 41.3 + 123.9 * k + 20460.0, 0.1 * k, 1, 20460);
+    mgb_fe_sat_dynamics(fe, k, kDopplers[k], (k % 2) ? -2.0 : 2.0, 0.0, -1);
+  }
+  mgb::Model model;
+  model.set_option(mgb::kOptLoopEngine, 1);
+  model.set_option(mgb::kOptLoopStaleEvent, 0);
+  model.set_signal(0, ca_signal());
+  Design pull;
+  pull.pll = third ? 18.0 : 15.0;
+  pull.fll = 10.0;
+  pull.dll = 2.0;
+  pull.third = third;
+  pull.dll_second = third;
+  pull.pull = true;
+  Design track = pull;
+  track.pull = false;
+  track.fll = 0.0;
+  if (!third) track.dll = 1.0;
+  uint32_t words[8];
+  profile(pull, words);
+  model.set_profile(0, words);
+  profile(track, words);
+  model.set_profile(1, words);
+
+  const uint64_t target = 4;
+  const uint64_t start = 512 * target;
+  for (int k = 0; k < cases; ++k) {
+    const Truth t = truth(fe, k, long(start));
+    mgb::Commit c = ca_commit(model, k, kPrns[k], 1, 0, target);
+    double p = t.code_phase + cerr;
+    if (p < 0.0) p += 1023.0;
+    if (p >= 1023.0) p -= 1023.0;
+    c.track.code_index = uint32_t(std::floor(p));
+    c.track.code_frac = uint32_t((p - std::floor(p)) * 4294967296.0);
+    c.track.code_rate = uint32_t(t.code_rate / kFs * 4294967296.0 + 0.5);
+    const double ferr = -250.0 + 125.0 * k;
+    c.track.carrier_rate = uint32_t(int32_t(std::lround((t.doppler + ferr) / kFs * 4294967296.0)));
+    const double phase = t.carrier_phase + 0.3 - 0.1 * k;
+    c.track.carrier_phase = uint64_t((phase - std::floor(phase)) * 4294967296.0);
+    fill_lfsr(model, c);
+    model.commit(c);
+  }
+  model.epoch_schedule(true, 512 * (target + 4) + 93, 2048);
+
+  const long bound_ms = third ? 2500 : 1000;
+  std::vector<uint64_t> lock_from(cases, ~0ull), lock_at(cases, ~0ull), switch_block(cases, 0);
+  std::vector<bool> switched(cases, false), held(cases, true), synced(cases, false);
+  std::vector<double> worst_phase(cases, 0.0), worst_code(cases, 0.0);
+  const uint64_t last_block = target + 4 * (2600 + 1300);
+  for (uint64_t b = 0; b < last_block; ++b) {
+    feed_block(fe, model, b);
+    model.block(mgb::kBlockReady, b);
+    mgb::Record r;
+    while (model.pop(mgb::kRingDump, r)) {
+    }
+    while (model.pop(mgb::kRingEvent, r)) {
+    }
+    while (model.pop(mgb::kRingMeas, r)) {
+      const int c = int((r.beat[0] >> 8) & 63);
+      if (c >= cases || r.beat[1] < start) continue;
+      const bool lock = (r.beat[6] >> 16) & 1;
+      if (std::getenv("PULL_TRACE") && std::atoi(std::getenv("PULL_TRACE")) == c && r.beat[1] % 20480 < 2048) {
+        const Truth t = truth(fe, c, long(r.beat[1]));
+        std::printf("TRACE ms=%.0f switched=%d dcode=%.4f dfreq=%.2f phase=%.3f code=%.3f lock=%d sync=%d cn0=%.1f\n",
+                    r.beat[1] / 2048.0, int(switched[c]), double(uint32_t(r.beat[3] >> 32)) / 4294967296.0 * kFs - t.code_rate,
+                    double(int32_t(uint32_t(r.beat[3]))) / 4294967296.0 * kFs - t.doppler, phase_error(t, r),
+                    code_error(t, r), int(lock), int((r.beat[6] >> 18) & 1), double(r.beat[6] & 0xffff) / 256.0);
+      }
+      if (!switched[c]) {
+        if (!lock) lock_from[c] = ~0ull;
+        else if (lock_from[c] == ~0ull) lock_from[c] = r.beat[1];
+        if (lock_from[c] != ~0ull && r.beat[1] - lock_from[c] >= 100 * 2048) {
+          // continue the channel from this measurement on the tracking profile
+          const uint64_t to = b + 6;
+          const uint64_t distance = 512 * to - r.beat[1];
+          const uint64_t span = uint64_t(1023) << 32;
+          // The code rate comes from the carrier rate, as the aiding would give it: the
+          // measured code rate holds the DLL's last correction, noise included, which
+          // would stay in the new loop's code integrator.
+          mgb::Commit s = ca_commit(model, c, kPrns[c], 1, 1, to);
+          const double doppler = double(int32_t(uint32_t(r.beat[3]))) / 4294967296.0 * kFs;
+          s.track.carrier_rate = uint32_t(r.beat[3]);
+          s.track.code_rate = uint32_t(kChipRate * (1.0 + doppler / 1575.42e6) / kFs * 4294967296.0 + 0.5);
+          s.track.carrier_phase = r.beat[2] + uint64_t(int64_t(int32_t(uint32_t(r.beat[3]))) * int64_t(distance));
+          uint64_t position = (((r.beat[4] >> 32) & 0xffffff) << 32) | uint32_t(r.beat[4]);
+          position = (position + (uint64_t(s.track.code_rate) * distance) % span) % span;
+          s.track.code_index = uint32_t(position >> 32);
+          s.track.code_frac = uint32_t(position);
+          s.track.period_index = int(r.beat[5] & 0xffff);
+          fill_lfsr(model, s);
+          if (model.commit(s) != mgb::kCommitOk) std::printf("switch commit of channel %d refused\n", c);
+          lock_at[c] = lock_from[c];
+          switch_block[c] = to;
+          switched[c] = true;
+        }
+      } else if (r.beat[1] >= 512 * (switch_block[c] + 1200)) {
+        const Truth t = truth(fe, c, long(r.beat[1]));
+        held[c] = held[c] && lock;
+        worst_phase[c] = std::max(worst_phase[c], std::fabs(phase_error(t, r)));
+        worst_code[c] = std::max(worst_code[c], std::fabs(code_error(t, r)));
+        synced[c] = (r.beat[6] >> 18) & 1;
+      }
+    }
+    bool all = true;
+    for (int k = 0; k < cases; ++k)
+      all = all && (switched[k] ? b >= switch_block[k] + 4 * 1300 : b >= target + 4 * uint64_t(bound_ms + 150));
+    if (all) break;
+  }
+  int failures = 0;
+  for (int k = 0; k < cases; ++k) {
+    const double lock_ms = lock_at[k] == ~0ull ? -1.0 : double(lock_at[k] - start) / 2048.0;
+    const bool ok = switched[k] && lock_ms <= bound_ms && held[k] && synced[k] && worst_phase[k] <= 0.1 &&
+                    worst_code[k] <= 0.15;
+    failures += !ok;
+    std::printf("PULL order=%d freq_error=%+.0f code_error=%+.2f lock_ms=%.1f bound_ms=%ld held=%d sync=%d "
+                "worst_phase=%.3f worst_code=%.3f %s\n",
+                third ? 3 : 2, -250.0 + 125.0 * k, cerr, lock_ms, bound_ms, int(held[k]), int(synced[k]),
+                worst_phase[k], worst_code[k], ok ? "ok" : "FAIL");
+  }
+  std::printf("%d passed, %d failed\n", cases - failures, failures);
+  return failures ? 1 : 0;
 }
 
 struct Case {
@@ -114,8 +334,11 @@ struct Case {
 }  // namespace
 
 int main(int argc, char **argv) {
+  if (argc >= 4 && std::string(argv[1]) == "pull")
+    return run_pull(std::atoi(argv[2]) == 3, std::atof(argv[3]), argc > 4 ? unsigned(std::atoi(argv[4])) : 1);
   if (argc < 3) {
-    std::fprintf(stderr, "usage: %s PERIODS DYNAMIC [WINDOWS] [SEED] [TRACE_CHANNEL]\n", argv[0]);
+    std::fprintf(stderr, "usage: %s PERIODS DYNAMIC [WINDOWS] [SEED] [TRACE_CHANNEL]\n"
+                 "       %s pull ORDER CODE_ERROR [SEED]\n", argv[0], argv[0]);
     return 2;
   }
   const int periods = std::atoi(argv[1]);
@@ -139,15 +362,9 @@ int main(int argc, char **argv) {
   mgb::Model model;
   model.set_option(mgb::kOptLoopEngine, 1);
   model.set_option(mgb::kOptLoopStaleEvent, 0);
-  mgb::Signal ca;
-  ca.length = 1023;
-  ca.l1_length = 10;
-  ca.l1_taps = 0x204;
-  ca.l2_length = 10;
-  ca.l2_taps = 0x3a6;
-  model.set_signal(0, ca);
+  model.set_signal(0, ca_signal());
   uint32_t words[8];
-  profile(periods, dynamic, words);
+  profile(sweep_design(periods, dynamic), words);
   model.set_profile(0, words);
 
   // commits at block 4 on the satellites' bit edges, within a hertz and 0.03 chip

@@ -519,13 +519,18 @@ longint unsigned pull_switch_block[MaxChannels];
 bit              pull_switched[MaxChannels];
 
 // A commit that continues a channel from one of its measurements with
-// another profile, the phases carried forward at the measured rates
+// another profile, the phases carried forward. The code rate is taken from
+// the carrier rate, as the aiding would give it. The measured code rate
+// holds the DLL's last correction, noise included, which would stay in the
+// new loop's code integrator.
 task automatic commit_from_meas(mgb_record_t m, int prn, int profile, longint unsigned target);
   mgb_commit_req_t req;
   longint unsigned span = 64'd1023 << 32;
   longint unsigned distance = 512 * target - m.beat1;
   longint signed carrier_rate = longint'($signed(m.beat3[31:0]));
-  longint unsigned code_rate = longint'(m.beat3[63:32]);
+  real doppler = real'(carrier_rate) / 4294967296.0 * fs_model;
+  logic [31:0] aided = code_rate_of(CaChipRate * (1.0 + doppler / 1575.42e6), fs_model);
+  longint unsigned code_rate = longint'(aided);
   longint unsigned position = (longint'(m.beat4[55:32]) << 32) | longint'(m.beat4[31:0]);
   req = '0;
   req.op = CommitAdd;
@@ -534,7 +539,7 @@ task automatic commit_from_meas(mgb_record_t m, int prn, int profile, longint un
   req.target = 55'(target);
   req.cfg = hw_cfg(prn, 1, profile);
   req.track.carrier_rate = m.beat3[31:0];
-  req.track.code_rate = m.beat3[63:32];
+  req.track.code_rate = aided;
   req.track.carrier_phase = m.beat2 + 64'(carrier_rate * longint'(distance));
   position = (position + (code_rate * distance) % span) % span;
   req.track.code_index = 24'(position >> 32);
