@@ -12,7 +12,7 @@ VROOT := $(shell verilator --getenv VERILATOR_ROOT 2> /dev/null)
 WINDOWS ?= 8
 SEED ?= 1
 
-.PHONY: test build run clean sweep pull-sweep
+.PHONY: test build run clean sweep pull-sweep jitter
 
 build: $(BUILD)/mgb_model_selftest
 
@@ -41,6 +41,10 @@ sweep: $(BUILD)/mgb_loop_sweep
 	  for d in 0 1; do $(BUILD)/mgb_loop_sweep $$p $$d $(WINDOWS) $(SEED) || failed=1; done; \
 	done; \
 	test $$failed -eq 0
+
+# the jitter test's run; SEED 22 is the seed of the top-level bench's front end
+jitter: $(BUILD)/mgb_loop_sweep
+	$(BUILD)/mgb_loop_sweep jitter $(SEED)
 
 # pull-in sweep of the same kind: both PLL orders, code errors of -0.5, 0 and +0.5 chip
 pull-sweep: $(BUILD)/mgb_loop_sweep

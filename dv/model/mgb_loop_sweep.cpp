@@ -333,12 +333,110 @@ struct Case {
 
 }  // namespace
 
+// Pooled variance about each channel's mean and the relative standard error of the
+// standard deviation from batch variances, as the top-level jitter test takes them
+void jitter_estimate(const std::vector<std::vector<double>> &errors, size_t batch, double &sigma,
+                     double &rel_error, size_t &samples) {
+  std::vector<double> vars;
+  samples = 0;
+  for (const auto &e : errors) {
+    if (e.size() < batch) continue;
+    double mean = 0.0;
+    for (double v : e) mean += v;
+    mean /= double(e.size());
+    for (size_t b = 0; b + batch <= e.size(); b += batch) {
+      double v = 0.0;
+      for (size_t k = b; k < b + batch; ++k) v += (e[k] - mean) * (e[k] - mean);
+      vars.push_back(v / double(batch));
+      samples += batch;
+    }
+  }
+  double total = 0.0, spread = 0.0;
+  for (double v : vars) total += v;
+  const double mean_var = total / double(vars.size());
+  for (double v : vars) spread += (v - mean_var) * (v - mean_var);
+  spread = std::sqrt(spread / double(vars.size() - 1));
+  sigma = std::sqrt(mean_var);
+  rel_error = 0.5 * spread / std::sqrt(double(vars.size())) / mean_var;
+}
+
+// PLL and DLL jitter at 45 dB-Hz on eight channels, 2 s to settle and 8 s measured, as
+// the top-level test jitter runs it, against the thermal-noise theory of that test
+int run_jitter(unsigned seed) {
+  const int channels = 8;
+  const double jitter_dopplers[8] = {-3500.0, -2700.0, -1900.0, 1600.0, 2400.0, 3200.0, -3100.0, 2000.0};
+  const int fe = mgb_fe_create(kFs, seed);
+  for (int k = 0; k < channels; ++k) {
+    mgb_fe_sat_ca(fe, k, kPrns[k]);
+    mgb_fe_sat_signal(fe, k, 45.0, kChipRate, 41.3 + 123.9 * k, 0.1 * k, 0, 20460);
+    mgb_fe_sat_dynamics(fe, k, jitter_dopplers[k], 0.0, 0.0, -1);
+  }
+  mgb::Model model;
+  model.set_option(mgb::kOptLoopEngine, 1);
+  model.set_option(mgb::kOptLoopStaleEvent, 0);
+  model.set_signal(0, ca_signal());
+  Design d;
+  uint32_t words[8];
+  profile(d, words);
+  model.set_profile(0, words);
+  const uint64_t target = 4;
+  for (int k = 0; k < channels; ++k) {
+    const Truth t = truth(fe, k, long(512 * target));
+    mgb::Commit c = ca_commit(model, k, kPrns[k], 1, 0, target);
+    double p = t.code_phase + 0.03;
+    if (p >= 1023.0) p -= 1023.0;
+    c.track.code_index = uint32_t(std::floor(p));
+    c.track.code_frac = uint32_t((p - std::floor(p)) * 4294967296.0);
+    c.track.code_rate = uint32_t(t.code_rate / kFs * 4294967296.0 + 0.5);
+    c.track.carrier_rate = uint32_t(int32_t(std::lround((t.doppler + 3.0) / kFs * 4294967296.0)));
+    const double phase = t.carrier_phase + 0.02;
+    c.track.carrier_phase = uint64_t((phase - std::floor(phase)) * 4294967296.0);
+    fill_lfsr(model, c);
+    model.commit(c);
+  }
+  model.epoch_schedule(true, 512 * (target + 4) + 211, 2048);
+  const uint64_t from = 512 * (target + 8000);
+  std::vector<std::vector<double>> phase(channels), code(channels);
+  for (uint64_t b = 0; b < target + 8000 + 32000; ++b) {
+    feed_block(fe, model, b);
+    model.block(mgb::kBlockReady, b);
+    mgb::Record r;
+    while (model.pop(mgb::kRingDump, r)) {
+    }
+    while (model.pop(mgb::kRingEvent, r)) {
+    }
+    while (model.pop(mgb::kRingMeas, r)) {
+      const int c = int((r.beat[0] >> 8) & 63);
+      if (c >= channels || r.beat[1] < from) continue;
+      const Truth t = truth(fe, c, long(r.beat[1]));
+      phase[c].push_back(2.0 * M_PI * phase_error(t, r));
+      code[c].push_back(code_error(t, r));
+    }
+  }
+  const double cn0 = std::pow(10.0, 4.5);
+  const double pll_theory = std::sqrt(15.0 / cn0 * (1.0 + 1.0 / (2.0 * 1.0e-3 * cn0)));
+  const double dll_theory = std::sqrt(0.5 / (2.0 * cn0) * (1.0 + 2.0 / (1.0e-3 * cn0 * 1.5)));
+  double pll, pll_error, dll, dll_error;
+  size_t pll_n, dll_n;
+  jitter_estimate(phase, 250, pll, pll_error, pll_n);
+  jitter_estimate(code, 2000, dll, dll_error, dll_n);
+  std::printf("JITTER pll_rad=%.5f theory_rad=%.5f ratio=%.3f stat_error=%.3f samples=%zu\n", pll, pll_theory,
+              pll / pll_theory, pll_error, pll_n);
+  std::printf("JITTER dll_chips=%.6f theory_chips=%.6f ratio=%.3f stat_error=%.3f samples=%zu\n", dll, dll_theory,
+              dll / dll_theory, dll_error, dll_n);
+  const bool ok = std::fabs(pll / pll_theory - 1.0) <= 0.2 && std::fabs(dll / dll_theory - 1.0) <= 0.2 &&
+                  pll_error < 0.07 && dll_error < 0.07;
+  std::printf("%s\n", ok ? "1 passed, 0 failed" : "0 passed, 1 failed");
+  return ok ? 0 : 1;
+}
+
 int main(int argc, char **argv) {
+  if (argc >= 2 && std::string(argv[1]) == "jitter") return run_jitter(argc > 2 ? unsigned(std::atoi(argv[2])) : 1);
   if (argc >= 4 && std::string(argv[1]) == "pull")
     return run_pull(std::atoi(argv[2]) == 3, std::atof(argv[3]), argc > 4 ? unsigned(std::atoi(argv[4])) : 1);
   if (argc < 3) {
     std::fprintf(stderr, "usage: %s PERIODS DYNAMIC [WINDOWS] [SEED] [TRACE_CHANNEL]\n"
-                 "       %s pull ORDER CODE_ERROR [SEED]\n", argv[0], argv[0]);
+                 "       %s pull ORDER CODE_ERROR [SEED]\n       %s jitter [SEED]\n", argv[0], argv[0], argv[0]);
     return 2;
   }
   const int periods = std::atoi(argv[1]);
