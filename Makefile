@@ -32,8 +32,8 @@
 # cn0-sweep  Top-level C/N0 estimates at 30 to 50 dB-Hz for every
 #         integration length, static and dynamic Doppler, eight windows of
 #         32 updates each against the specification's bound, outside CI.
-# cn0-model-sweep, pull-in-model-sweep, jitter-model  The same sweeps and
-#         the jitter run on the reference model with the front-end model,
+# cn0-model-sweep, pull-in-model-sweep, realign-model, jitter-model  The
+#         same sweeps, the realignment and the jitter run on the reference model with the front-end model,
 #         which is bit-exact with the engine and runs each in a minute or two
 #         (SEED), outside CI.
 # pull-in-sweep  Top-level pull-in from -250 to +250 Hz and -0.5 to +0.5
@@ -74,7 +74,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-sweep cn0-model-sweep pull-in-sweep pull-in-model-sweep jitter-model cn0-study \
+.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-sweep cn0-model-sweep pull-in-sweep pull-in-model-sweep realign-model jitter-model cn0-study \
   pull-in-study clean
 
 all: lint test elab
@@ -159,6 +159,9 @@ cn0-model-sweep:
 
 pull-in-model-sweep:
 	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) pull-sweep
+
+realign-model:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) realign
 
 jitter-model:
 	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) jitter

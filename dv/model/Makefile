@@ -12,7 +12,7 @@ VROOT := $(shell verilator --getenv VERILATOR_ROOT 2> /dev/null)
 WINDOWS ?= 8
 SEED ?= 1
 
-.PHONY: test build run clean sweep pull-sweep jitter
+.PHONY: test build run clean sweep pull-sweep realign jitter
 
 build: $(BUILD)/mgb_model_selftest
 
@@ -40,6 +40,12 @@ sweep: $(BUILD)/mgb_loop_sweep
 	for p in 1 2 4 5 10 20; do \
 	  for d in 0 1; do $(BUILD)/mgb_loop_sweep $$p $$d $(WINDOWS) $(SEED) || failed=1; done; \
 	done; \
+	test $$failed -eq 0
+
+# realignment from every offset of 4- and 5-period integrations
+realign: $(BUILD)/mgb_loop_sweep
+	@failed=0; \
+	for n in 4 5; do $(BUILD)/mgb_loop_sweep realign $$n $(SEED) || failed=1; done; \
 	test $$failed -eq 0
 
 # the jitter test's run; SEED 22 is the seed of the top-level bench's front end

@@ -8,7 +8,8 @@
 // loop engine specification ("C/N0 estimate", "Bound"). The pull-in sweep
 // starts channels from -250 to +250 Hz and a code error, switches them to
 // the tracking profile 100 ms into a lasting PLL lock and checks the bound
-// of the specification's "Pull-in" paragraph and the tracking after it.
+// of the specification's "Pull-in" paragraph and the tracking after it. The
+// realignment and jitter runs follow the top-level tests of those names.
 
 #include <cmath>
 #include <cstdio>
@@ -333,6 +334,103 @@ struct Case {
 
 }  // namespace
 
+// Realignment from every starting offset of N-period integrations (N = 4 or 5) at
+// 45 dB-Hz with data bits, as the top-level tests realign_four and realign_five run it:
+// after bit sync no bit edge may fall inside an integration, and the data bits must
+// equal the transmitted ones or all their complements
+int run_realign(int periods, unsigned seed) {
+  const int fe = mgb_fe_create(kFs, seed);
+  for (int k = 0; k < periods; ++k) {
+    mgb_fe_sat_ca(fe, k, kPrns[k]);
+    mgb_fe_sat_signal(fe, k, 45.0, kChipRate, 41.3 + 123.9 * k + 20460.0, 0.1 * k, 1, 20460);
+    mgb_fe_sat_dynamics(fe, k, kDopplers[k], 0.0, 0.0, -1);
+  }
+  mgb::Model model;
+  model.set_option(mgb::kOptLoopEngine, 1);
+  model.set_option(mgb::kOptLoopStaleEvent, 0);
+  model.set_signal(0, ca_signal());
+  Design d;
+  d.periods = periods;
+  d.pll = 10.0;
+  d.dll = 0.5;
+  uint32_t words[8];
+  profile(d, words);
+  model.set_profile(0, words);
+  const uint64_t target = 4;
+  for (int k = 0; k < periods; ++k) {
+    const Truth t = truth(fe, k, long(512 * target));
+    mgb::Commit c = ca_commit(model, k, kPrns[k], periods, 0, target);
+    double p = t.code_phase + 0.05;
+    if (p >= 1023.0) p -= 1023.0;
+    c.track.code_index = uint32_t(std::floor(p));
+    c.track.code_frac = uint32_t((p - std::floor(p)) * 4294967296.0);
+    c.track.code_rate = uint32_t(t.code_rate / kFs * 4294967296.0 + 0.5);
+    c.track.carrier_rate = uint32_t(int32_t(std::lround((t.doppler + 2.0) / kFs * 4294967296.0)));
+    const double phase = t.carrier_phase + 0.05;
+    c.track.carrier_phase = uint64_t((phase - std::floor(phase)) * 4294967296.0);
+    // the first boundary on an epoch k periods after a bit edge
+    const long next_epoch = long(std::ceil(t.chips / 1023.0));
+    int count = 1;
+    while ((next_epoch + count - 1) % periods != k) ++count;
+    c.track.int_count = count;
+    fill_lfsr(model, c);
+    model.commit(c);
+  }
+  model.epoch_schedule(true, 512 * (target + 4) + 300, 2048);
+  std::vector<uint64_t> sync_at(periods, ~0ull), previous(periods, ~0ull);
+  std::vector<int> inside(periods, 0), on_edge(periods, 0), last_count(periods, -1);
+  std::vector<int> agree(periods, 0), disagree(periods, 0), invalid(periods, 0);
+  std::vector<uint64_t> last_boundary(periods, 0);
+  for (uint64_t b = 0; b < target + 6000; ++b) {
+    feed_block(fe, model, b);
+    model.block(mgb::kBlockReady, b);
+    mgb::Record r;
+    while (model.pop(mgb::kRingEvent, r)) {
+    }
+    while (model.pop(mgb::kRingDump, r)) {
+      const int c = int((r.beat[0] >> 8) & 63);
+      if (c >= periods || ((r.beat[0] >> 16) & 0xff) != 0) continue;
+      const uint64_t here = r.beat[1];
+      if (previous[c] != ~0ull && sync_at[c] != ~0ull && previous[c] > sync_at[c] + 20 * 2048) {
+        const Truth first = truth(fe, c, long(previous[c] + 1)), last = truth(fe, c, long(here - 2));
+        if (std::floor(first.chips / 20460.0) != std::floor(last.chips / 20460.0)) ++inside[c];
+        else if (std::floor(truth(fe, c, long(here + 1)).chips / 20460.0) != std::floor(last.chips / 20460.0))
+          ++on_edge[c];
+      }
+      previous[c] = here;
+      last_boundary[c] = here;
+    }
+    while (model.pop(mgb::kRingMeas, r)) {
+      const int c = int((r.beat[0] >> 8) & 63);
+      if (c >= periods) continue;
+      const bool sync = (r.beat[6] >> 18) & 1;
+      const int count = int((r.beat[6] >> 24) & 0xff);
+      if (sync && sync_at[c] == ~0ull) sync_at[c] = r.beat[1];
+      if (sync && last_count[c] >= 0 && count != last_count[c]) {
+        // the bit that closed at the latest boundary, judged at its middle
+        const Truth t = truth(fe, c, long(last_boundary[c] - 10 * 2048));
+        if (!((r.beat[6] >> 20) & 1)) ++invalid[c];
+        else if (int((r.beat[6] >> 19) & 1) == t.data) ++agree[c];
+        else ++disagree[c];
+      }
+      last_count[c] = sync ? count : -1;
+    }
+  }
+  int failures = 0;
+  for (int k = 0; k < periods; ++k) {
+    const bool ok = sync_at[k] != ~0ull && inside[k] == 0 && on_edge[k] >= 10 && agree[k] + disagree[k] >= 20 &&
+                    (agree[k] == 0 || disagree[k] == 0);
+    failures += !ok;
+    std::printf("REALIGN periods=%d offset=%d sync_ms=%.0f edges_inside=%d boundaries_on_edges=%d bits=%d agree=%d "
+                "complemented=%d bad=%d %s\n",
+                periods, k, sync_at[k] == ~0ull ? -1.0 : double(sync_at[k] - 512 * target) / 2048.0, inside[k],
+                on_edge[k], agree[k] + disagree[k] + invalid[k], agree[k], disagree[k], invalid[k],
+                ok ? "ok" : "FAIL");
+  }
+  std::printf("%d passed, %d failed\n", periods - failures, failures);
+  return failures ? 1 : 0;
+}
+
 // Pooled variance about each channel's mean and the relative standard error of the
 // standard deviation from batch variances, as the top-level jitter test takes them
 void jitter_estimate(const std::vector<std::vector<double>> &errors, size_t batch, double &sigma,
@@ -431,12 +529,15 @@ int run_jitter(unsigned seed) {
 }
 
 int main(int argc, char **argv) {
+  if (argc >= 3 && std::string(argv[1]) == "realign")
+    return run_realign(std::atoi(argv[2]), argc > 3 ? unsigned(std::atoi(argv[3])) : 1);
   if (argc >= 2 && std::string(argv[1]) == "jitter") return run_jitter(argc > 2 ? unsigned(std::atoi(argv[2])) : 1);
   if (argc >= 4 && std::string(argv[1]) == "pull")
     return run_pull(std::atoi(argv[2]) == 3, std::atof(argv[3]), argc > 4 ? unsigned(std::atoi(argv[4])) : 1);
   if (argc < 3) {
     std::fprintf(stderr, "usage: %s PERIODS DYNAMIC [WINDOWS] [SEED] [TRACE_CHANNEL]\n"
-                 "       %s pull ORDER CODE_ERROR [SEED]\n       %s jitter [SEED]\n", argv[0], argv[0], argv[0]);
+                 "       %s pull ORDER CODE_ERROR [SEED]\n       %s realign PERIODS [SEED]\n       %s jitter [SEED]\n",
+                 argv[0], argv[0], argv[0], argv[0]);
     return 2;
   }
   const int periods = std::atoi(argv[1]);
