@@ -119,6 +119,37 @@ int window_bias(int w) {
   return int(std::lround(bias));
 }
 
+// Q(rho) of the envelope estimate for a prompt signal-to-noise ratio rho, in dB
+double envelope_ratio_db(double rho) {
+  const double a = std::exp(-rho / 2.0);
+  const double i0 = a * std::cyl_bessel_i(0.0, rho / 2.0);
+  const double i1 = a * std::cyl_bessel_i(1.0, rho / 2.0);
+  const double root = (1.0 + rho) * i0 + rho * i1;
+  const double r = M_PI / 4.0 * root * root / (1.0 + rho);
+  return 10.0 * std::log10((2.0 * r - 1.0) / (2.0 * (1.0 - r)));
+}
+
+int envelope_correction(int k) {
+  static int table[kEnvelopeSteps];
+  static bool made = false;
+  if (!made) {
+    for (int j = 0; j < kEnvelopeSteps; ++j) {
+      // rho at the middle of step j, by bisection on its logarithm
+      const double q = (320.0 + 32.0 * j + 16.0) / 256.0;
+      double lo = std::log(1.0e-6), hi = std::log(1.0e4);
+      for (int n = 0; n < 200; ++n) {
+        const double mid = 0.5 * (lo + hi);
+        if (envelope_ratio_db(std::exp(mid)) < q) lo = mid;
+        else hi = mid;
+      }
+      const double rho = std::exp(0.5 * (lo + hi));
+      table[j] = int(std::lround((q - 10.0 * std::log10(rho)) * 256.0));
+    }
+    made = true;
+  }
+  return k >= 0 && k < kEnvelopeSteps ? table[k] : 0;
+}
+
 int log_table(int k) { return int(std::lround(65536.0 * std::log2(1.0 + k / 64.0))); }
 
 LogResult log_level(uint64_t v) {
@@ -416,9 +447,14 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
       const int64_t g = mac(a, kEnvelopeGain, 0, 24);
       const int64_t ps = mac(g, g, -u, 15);
       const int64_t pn = mac(g, -g, 2 * u, 15);
-      int64_t cn0 = int64_t(log_level(uint64_t(std::max<int64_t>(ps, 1))).level) -
-                    log_level(uint64_t(std::max<int64_t>(pn, 1))).level + p.t_offset - window_bias(w);
-      cn0 = std::min<int64_t>(65535, std::max<int64_t>(0, cn0));
+      // the ratio, corrected for the envelope's rise near the noise
+      const int64_t q = int64_t(log_level(uint64_t(std::max<int64_t>(ps, 1))).level) -
+                        log_level(uint64_t(std::max<int64_t>(pn, 1))).level;
+      int64_t cn0 = 0;
+      if (q >= kEnvelopeStart) {
+        cn0 = q - envelope_correction(int((q - kEnvelopeStart) >> 5)) + p.t_offset - window_bias(w);
+        cn0 = std::min<int64_t>(65535, std::max<int64_t>(0, cn0));
+      }
       s.cn0 = int(cn0);
       s.asum = 0;
       s.psum = 0;

@@ -51,6 +51,13 @@ constexpr int64_t kEnvelopeGain = 14408027;
 double digamma(double x);
 int window_bias(int w);
 
+// Envelope correction C[k] in 1/256 dB from its formula, for ratios Q from 320 (1.25 dB)
+// in steps of 32, and 0 past the last of its 128 entries
+constexpr int kEnvelopeStart = 320;
+constexpr int kEnvelopeSteps = 128;
+double envelope_ratio_db(double rho);
+int envelope_correction(int k);
+
 struct LoopItem {
   int kind = kLoopItemRecord;
   bool hw_loop = false;

@@ -1162,6 +1162,33 @@ void test_cn0() {
   // the specification gives +0.03 dB and 1.17 dB for one window; 400 windows average to 0.06 dB
   check(std::fabs(mean_error - 0.03) < 0.25, "mean error of 400 windows at 45 dB-Hz");
 
+  // the envelope correction: the ends the specification gives, never rising
+  bool falling = true;
+  for (int k = 1; k < kEnvelopeSteps; ++k) falling = falling && envelope_correction(k) <= envelope_correction(k - 1);
+  check(envelope_correction(0) == 2362 && envelope_correction(kEnvelopeSteps - 1) == 6 &&
+            envelope_correction(kEnvelopeSteps) == 0 && falling,
+        "envelope correction falls from 2362 to 6, 0 past its end");
+
+  // noise alone: the specification gives about 40% of windows at 0 and the rest low
+  int zero = 0, high = 0;
+  for (int trial = 0; trial < 400; ++trial) {
+    LoopBench b;
+    b.loop.set_profile(0, words);
+    b.init(0, 107268000);
+    const int64_t lead[6] = {0, 0, 4000, 0, 0, 0};
+    b.dump(lead);
+    for (int k = 0; k < 32; ++k) {
+      const int64_t i = std::llround(4000.0 * normal(rng)), q = std::llround(4000.0 * normal(rng));
+      const int64_t taps[6] = {i / 2, q / 2, i, q, i / 2, q / 2};
+      b.dump(taps);
+    }
+    const int cn0 = b.loop.state(3).cn0;
+    zero += cn0 == 0;
+    high += cn0 >= 32 * 256;
+  }
+  std::printf("  noise alone at 1 ms: %d of 400 windows read 0, %d reach 32 dB-Hz\n", zero, high);
+  check(zero >= 120 && zero <= 200 && high <= 60, "noise alone: about 40% of windows at 0, few at 32 dB-Hz");
+
   // a discontinuity empties the window, so 32 more updates are needed
   LoopBench b;
   b.loop.set_profile(0, words);
