@@ -42,12 +42,12 @@ const int kPrns[8] = {3, 8, 11, 16, 20, 24, 28, 32};
 const double kDopplers[8] = {-3500.0, 2700.0, -1900.0, 1600.0, -2400.0, 3200.0, -3100.0, 2000.0};
 
 // bias and spread of one window of 32 updates, the specification's table
-const double kBias[6][5] = {{2.56, 0.61, 0.13, 0.03, -0.05}, {1.13, 0.22, 0.04, 0.02, -0.02},
-                            {0.42, 0.13, 0.07, -0.07, -0.03}, {0.30, 0.06, -0.04, 0.01, 0.03},
-                            {0.16, 0.00, 0.04, 0.00, -0.07}, {0.06, 0.01, -0.02, 0.03, -0.04}};
-const double kSpread[6][5] = {{1.39, 1.32, 1.23, 1.17, 1.13}, {1.34, 1.26, 1.13, 1.15, 1.12},
-                              {1.32, 1.22, 1.14, 1.14, 1.12}, {1.31, 1.19, 1.12, 1.16, 1.13},
-                              {1.18, 1.12, 1.11, 1.13, 1.10}, {1.18, 1.16, 1.14, 1.10, 1.13}};
+const double kBias[6][5] = {{-3.32, -0.09, 0.00, -0.05, 0.02}, {-0.50, 0.01, -0.02, -0.00, 0.01},
+                            {-0.10, -0.02, -0.00, -0.01, -0.07}, {0.00, 0.03, -0.03, 0.03, -0.01},
+                            {0.00, -0.01, -0.02, 0.03, -0.04}, {-0.04, 0.05, 0.04, -0.01, -0.05}};
+const double kSpread[6][5] = {{10.31, 1.89, 1.28, 1.16, 1.11}, {3.78, 1.38, 1.18, 1.14, 1.14},
+                              {1.56, 1.24, 1.16, 1.14, 1.10}, {1.44, 1.17, 1.12, 1.10, 1.13},
+                              {1.27, 1.18, 1.15, 1.10, 1.13}, {1.15, 1.13, 1.18, 1.12, 1.12}};
 
 struct Truth {
   double code_phase, chips, carrier_phase, doppler, code_rate;
@@ -673,10 +673,12 @@ int main(int argc, char **argv) {
     for (double v : e.estimates) spread += (v - prompt - mean) * (v - prompt - mean);
     if (n > 1) spread = std::sqrt(spread / (n - 1));
     const double bias = kBias[row][k], sigma = kSpread[row][k];
-    const double limit = (k == 0 ? 3.0 : 0.7) + 3.0 * sigma / std::sqrt(double(n ? n : 1));
+    // no bound at 30 dB-Hz and 1 ms, where the case is only reported
+    const bool bounded = !(k == 0 && periods == 1);
+    const double limit = (k == 0 ? 0.6 : 0.3) + 3.0 * sigma / std::sqrt(double(n ? n : 1));
     int outside = 0;
     for (double v : e.estimates) outside += std::fabs(v - prompt - bias) > 4.0 * sigma;
-    const bool ok = n > 0 && std::fabs(mean) <= limit && outside == 0;
+    const bool ok = !bounded || (n > 0 && std::fabs(mean) <= limit && outside == 0);
     failures += !ok;
     std::printf("CN0 periods=%d dynamic=%d cn0=%.1f prompt=%.2f windows=%d bias=%+.2f spread=%.2f "
                 "limit=%.2f outside=%d code_rms=%.4f %s\n",

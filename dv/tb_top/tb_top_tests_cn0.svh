@@ -171,12 +171,12 @@ endtask
 // Bias and spread of one window of 32 updates, from the loop engine
 // specification's section "C/N0 estimate", by C/N0 (30 to 50 dB-Hz in 5 dB
 // steps) and integration (1, 2, 4, 5, 10 and 20 periods)
-real cn0_spec_bias[6][5] = '{'{2.56, 0.61, 0.13, 0.03, -0.05}, '{1.13, 0.22, 0.04, 0.02, -0.02},
-                             '{0.42, 0.13, 0.07, -0.07, -0.03}, '{0.30, 0.06, -0.04, 0.01, 0.03},
-                             '{0.16, 0.00, 0.04, 0.00, -0.07}, '{0.06, 0.01, -0.02, 0.03, -0.04}};
-real cn0_spec_spread[6][5] = '{'{1.39, 1.32, 1.23, 1.17, 1.13}, '{1.34, 1.26, 1.13, 1.15, 1.12},
-                               '{1.32, 1.22, 1.14, 1.14, 1.12}, '{1.31, 1.19, 1.12, 1.16, 1.13},
-                               '{1.18, 1.12, 1.11, 1.13, 1.10}, '{1.18, 1.16, 1.14, 1.10, 1.13}};
+real cn0_spec_bias[6][5] = '{'{-3.32, -0.09, 0.00, -0.05, 0.02}, '{-0.50, 0.01, -0.02, -0.00, 0.01},
+                             '{-0.10, -0.02, -0.00, -0.01, -0.07}, '{0.00, 0.03, -0.03, 0.03, -0.01},
+                             '{0.00, -0.01, -0.02, 0.03, -0.04}, '{-0.04, 0.05, 0.04, -0.01, -0.05}};
+real cn0_spec_spread[6][5] = '{'{10.31, 1.89, 1.28, 1.16, 1.11}, '{3.78, 1.38, 1.18, 1.14, 1.14},
+                               '{1.56, 1.24, 1.16, 1.14, 1.10}, '{1.44, 1.17, 1.12, 1.10, 1.13},
+                               '{1.27, 1.18, 1.15, 1.10, 1.13}, '{1.15, 1.13, 1.18, 1.12, 1.12}};
 
 // The C/N0 of the prompt is the signal's less the correlator's losses. The
 // three-level carrier table keeps 2.937 of its rms 3, 0.185 dB, and the 4-bit
@@ -208,10 +208,11 @@ function automatic int cn0_column(real cn0);
   return k < 0 ? 0 : (k > 4 ? 4 : k);
 endfunction
 
-// The bound of the specification: the mean of K windows within 0.7 dB of
-// the prompt's C/N0 from 35 to 50 dB-Hz and 3 dB at 30 dB-Hz, plus three
-// spreads over sqrt(K), and every window within its bias in the table plus
-// or minus four spreads
+// The bound of the specification: the mean of K windows within 0.3 dB of
+// the prompt's C/N0 from 35 to 50 dB-Hz and 0.6 dB at 30 dB-Hz from 2 ms
+// on, plus three spreads over sqrt(K), and every window within its bias in
+// the table plus or minus four spreads. There is no bound at 30 dB-Hz and
+// 1 ms, where the case is only reported.
 function automatic void check_cn0_results();
   foreach (cn0_results[r]) begin
     cn0_result_t res = cn0_results[r];
@@ -232,7 +233,8 @@ function automatic void check_cn0_results();
                      res.sweep.periods));
       continue;
     end
-    limit = (res.sweep.cn0 < 32.5 ? 3.0 : 0.7) + 3.0 * spread_spec / $sqrt(real'(n));
+    if (res.sweep.cn0 < 32.5 && res.sweep.periods == 1) continue;
+    limit = (res.sweep.cn0 < 32.5 ? 0.6 : 0.3) + 3.0 * spread_spec / $sqrt(real'(n));
     if (fabs(mean) > limit)
       fail($sformatf("channel %0d: mean C/N0 error %0.2f dB over %0d windows, bound %0.2f (%0.1f dB-Hz, %0d periods, %s)",
                      res.channel, mean, n, limit, res.sweep.cn0, res.sweep.periods,

@@ -92,9 +92,10 @@ function automatic profile_words_t loop_profile(loop_design_t d);
   // no tap shift, lock filter shift 4, lock fraction 38/64
   w[4] = {3'd0, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
           5'(d.bit_period), 3'd0};
-  // On noise alone the envelope estimate reads PS / PN = 1.33 (the Rayleigh
-  // envelope), so about 1.24 dB above -10 log10 T less the window bias.
-  // Code lock is cleared 2 dB above that floor and set 5 dB above it.
+  // On noise alone the uncorrected envelope ratio is 1.24 dB (the Rayleigh
+  // envelope), and the correction near the noise only lowers it. Code lock
+  // is cleared 2 dB above that level plus -10 log10 T and set 5 dB above
+  // it, 36 dB-Hz at 1 ms, where the specification asks for 32 or more.
   w[5] = {4'd0, 4'd3, 8'(cn0_floor(d) + 5), 16'(t_offset)};
   return w;
 endfunction
