@@ -32,10 +32,10 @@
 # cn0-sweep  Top-level C/N0 estimates at 30 to 50 dB-Hz for every
 #         integration length, static and dynamic Doppler, eight windows of
 #         32 updates each against the specification's bound, outside CI.
-# cn0-model-sweep, pull-in-model-sweep, realign-model, jitter-model  The
-#         same sweeps, the realignment and the jitter run on the reference model with the front-end model,
-#         which is bit-exact with the engine and runs each in a minute or two
-#         (SEED), outside CI.
+# loop-model  The C/N0 and pull-in sweeps, the realignment, the recovery and
+#         the jitter run on the reference model with the front-end model,
+#         which is bit-exact with the engine, in a few minutes (SEED; 22 is
+#         the top-level bench's front-end seed), outside CI.
 # pull-in-sweep  Top-level pull-in from -250 to +250 Hz and -0.5 to +0.5
 #         chip on the second- and third-order PLL, then the switch to
 #         tracking, outside CI.
@@ -74,7 +74,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-sweep cn0-model-sweep pull-in-sweep pull-in-model-sweep realign-model jitter-model cn0-study \
+.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter cn0-sweep pull-in-sweep loop-model cn0-study \
   pull-in-study clean
 
 all: lint test elab
@@ -154,21 +154,12 @@ cn0-sweep:
 	$(MAKE) --no-print-directory build-tb_top
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(CN0_SWEEP)"
 
-cn0-model-sweep:
-	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) sweep
-
-pull-in-model-sweep:
-	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) pull-sweep
-
-realign-model:
-	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) realign
-
-jitter-model:
-	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) jitter
-
 pull-in-sweep:
 	$(MAKE) --no-print-directory build-tb_top
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(PULL_IN_SWEEP)"
+
+loop-model:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) loop-model
 
 cn0-study:
 	python3 dv/tb_loop/cn0_study.py --seed $(SEED) $(CN0_ARGS)

@@ -12,7 +12,7 @@ VROOT := $(shell verilator --getenv VERILATOR_ROOT 2> /dev/null)
 WINDOWS ?= 8
 SEED ?= 1
 
-.PHONY: test build run clean sweep pull-sweep realign jitter
+.PHONY: test build run clean sweep pull-sweep realign recovery jitter loop-model
 
 build: $(BUILD)/mgb_model_selftest
 
@@ -48,6 +48,10 @@ realign: $(BUILD)/mgb_loop_sweep
 	for n in 4 5; do $(BUILD)/mgb_loop_sweep realign $$n $(SEED) || failed=1; done; \
 	test $$failed -eq 0
 
+# loss of lock and recovery
+recovery: $(BUILD)/mgb_loop_sweep
+	$(BUILD)/mgb_loop_sweep recovery $(SEED)
+
 # the jitter test's run; SEED 22 is the seed of the top-level bench's front end
 jitter: $(BUILD)/mgb_loop_sweep
 	$(BUILD)/mgb_loop_sweep jitter $(SEED)
@@ -57,6 +61,14 @@ pull-sweep: $(BUILD)/mgb_loop_sweep
 	@failed=0; \
 	for o in 2 3; do \
 	  for c in -0.5 0 0.5; do $(BUILD)/mgb_loop_sweep pull $$o $$c $(SEED) || failed=1; done; \
+	done; \
+	test $$failed -eq 0
+
+# every run above; each prints its cases and a pass count
+loop-model:
+	@failed=0; \
+	for t in sweep pull-sweep realign recovery jitter; do \
+	  $(MAKE) --no-print-directory $$t || failed=1; \
 	done; \
 	test $$failed -eq 0
 

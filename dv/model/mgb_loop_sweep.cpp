@@ -9,7 +9,8 @@
 // starts channels from -250 to +250 Hz and a code error, switches them to
 // the tracking profile 100 ms into a lasting PLL lock and checks the bound
 // of the specification's "Pull-in" paragraph and the tracking after it. The
-// realignment and jitter runs follow the top-level tests of those names.
+// realignment, recovery and jitter runs follow the top-level tests
+// realign_four and realign_five, lock_recovery and jitter.
 
 #include <cmath>
 #include <cstdio>
@@ -27,6 +28,7 @@ int mgb_fe_sat_signal(int handle, int sat, double cn0_dbhz, double chip_rate_hz,
                       double carrier_phase_cycles, int data_on, int chips_per_bit);
 int mgb_fe_sat_dynamics(int handle, int sat, double doppler_hz, double rate_hz_s, double jerk_hz_s2,
                         long long at_index);
+int mgb_fe_sat_enable(int handle, int sat, int on);
 int mgb_fe_next(int handle);
 void mgb_fe_accept(int handle);
 int mgb_fe_truth(int handle, int sat, long long index, double *code_phase, double *code_chips,
@@ -431,6 +433,96 @@ int run_realign(int periods, unsigned seed) {
   return failures ? 1 : 0;
 }
 
+// Loss of lock and recovery at 40 dB-Hz with data bits, as the top-level test
+// lock_recovery runs it: the signals of channels 0 and 1 disappear for 100 and 400 ms
+// after 900 ms of tracking; their PLL and code lock must drop and come back, and the
+// carrier and code must be tracked again from 500 ms after the return
+int run_recovery(unsigned seed) {
+  const int channels = 3;
+  const int fe = mgb_fe_create(kFs, seed);
+  for (int k = 0; k < channels; ++k) {
+    mgb_fe_sat_ca(fe, k, kPrns[k]);
+    mgb_fe_sat_signal(fe, k, 40.0, kChipRate, 41.3 + 123.9 * k + 20460.0, 0.1 * k, 1, 20460);
+    mgb_fe_sat_dynamics(fe, k, kDopplers[k], 0.5 - 0.5 * k, 0.0, -1);
+  }
+  mgb::Model model;
+  model.set_option(mgb::kOptLoopEngine, 1);
+  model.set_option(mgb::kOptLoopStaleEvent, 0);
+  model.set_signal(0, ca_signal());
+  Design d;
+  uint32_t words[8];
+  profile(d, words);
+  model.set_profile(0, words);
+  const uint64_t target = 4;
+  for (int k = 0; k < channels; ++k) {
+    const Truth t = truth(fe, k, long(512 * target));
+    mgb::Commit c = ca_commit(model, k, kPrns[k], 1, 0, target);
+    double p = t.code_phase + 0.05;
+    if (p >= 1023.0) p -= 1023.0;
+    c.track.code_index = uint32_t(std::floor(p));
+    c.track.code_frac = uint32_t((p - std::floor(p)) * 4294967296.0);
+    c.track.code_rate = uint32_t(t.code_rate / kFs * 4294967296.0 + 0.5);
+    c.track.carrier_rate = uint32_t(int32_t(std::lround((t.doppler + 3.0) / kFs * 4294967296.0)));
+    const double phase = t.carrier_phase + 0.05;
+    c.track.carrier_phase = uint64_t((phase - std::floor(phase)) * 4294967296.0);
+    fill_lfsr(model, c);
+    model.commit(c);
+  }
+  model.epoch_schedule(true, 512 * (target + 4) + 61, 2048);
+  const uint64_t gone = target + 3600, back[2] = {gone + 400, gone + 1600};
+  const uint64_t end = back[1] + 4400;
+  std::vector<bool> pll_dropped(2, false), code_dropped(2, false);
+  std::vector<double> pll_back(2, -1.0), code_back(2, -1.0), worst_phase(channels, 0.0), worst_code(channels, 0.0);
+  std::vector<bool> held(channels, true);
+  for (uint64_t b = 0; b < end; ++b) {
+    if (b == gone) mgb_fe_sat_enable(fe, 0, 0), mgb_fe_sat_enable(fe, 1, 0);
+    if (b == back[0]) mgb_fe_sat_enable(fe, 0, 1);
+    if (b == back[1]) mgb_fe_sat_enable(fe, 1, 1);
+    feed_block(fe, model, b);
+    model.block(mgb::kBlockReady, b);
+    mgb::Record r;
+    while (model.pop(mgb::kRingDump, r)) {
+    }
+    while (model.pop(mgb::kRingEvent, r)) {
+    }
+    while (model.pop(mgb::kRingMeas, r)) {
+      const int c = int((r.beat[0] >> 8) & 63);
+      if (c >= channels) continue;
+      const bool pll = (r.beat[6] >> 16) & 1, code = (r.beat[6] >> 17) & 1;
+      const uint64_t n = r.beat[1];
+      if (c < 2 && n >= 512 * gone && n < 512 * back[c]) {
+        pll_dropped[c] = pll_dropped[c] || !pll;
+        code_dropped[c] = code_dropped[c] || !code;
+      }
+      if (c < 2 && n >= 512 * back[c]) {
+        if (pll_back[c] < 0 && pll) pll_back[c] = double(n - 512 * back[c]) / 2048.0;
+        if (code_back[c] < 0 && code) code_back[c] = double(n - 512 * back[c]) / 2048.0;
+      }
+      const uint64_t check_from = c == 2 ? 512 * (target + 1200) : 512 * (back[1] + 2000);
+      const bool outside_outage = c == 2 || n < 512 * gone;
+      if ((n >= check_from) || (outside_outage && n >= 512 * (target + 1200))) {
+        const Truth t = truth(fe, c, long(n));
+        held[c] = held[c] && pll;
+        worst_phase[c] = std::max(worst_phase[c], std::fabs(phase_error(t, r)));
+        worst_code[c] = std::max(worst_code[c], std::fabs(code_error(t, r)));
+      }
+    }
+  }
+  int failures = 0;
+  for (int k = 0; k < channels; ++k) {
+    const bool outage_ok = k == 2 || (pll_dropped[k] && code_dropped[k] && pll_back[k] >= 0 && code_back[k] >= 0);
+    const bool ok = outage_ok && held[k] && worst_phase[k] <= 0.1 && worst_code[k] <= 0.15;
+    failures += !ok;
+    std::printf("RECOVERY channel=%d outage_ms=%d pll_dropped=%d code_dropped=%d pll_back_ms=%.0f code_back_ms=%.0f "
+                "held=%d worst_phase=%.3f worst_code=%.3f %s\n",
+                k, k == 0 ? 100 : k == 1 ? 400 : 0, k < 2 ? int(pll_dropped[k]) : -1,
+                k < 2 ? int(code_dropped[k]) : -1, k < 2 ? pll_back[k] : 0.0, k < 2 ? code_back[k] : 0.0,
+                int(held[k]), worst_phase[k], worst_code[k], ok ? "ok" : "FAIL");
+  }
+  std::printf("%d passed, %d failed\n", channels - failures, failures);
+  return failures ? 1 : 0;
+}
+
 // Pooled variance about each channel's mean and the relative standard error of the
 // standard deviation from batch variances, as the top-level jitter test takes them
 void jitter_estimate(const std::vector<std::vector<double>> &errors, size_t batch, double &sigma,
@@ -531,13 +623,15 @@ int run_jitter(unsigned seed) {
 int main(int argc, char **argv) {
   if (argc >= 3 && std::string(argv[1]) == "realign")
     return run_realign(std::atoi(argv[2]), argc > 3 ? unsigned(std::atoi(argv[3])) : 1);
+  if (argc >= 2 && std::string(argv[1]) == "recovery") return run_recovery(argc > 2 ? unsigned(std::atoi(argv[2])) : 1);
   if (argc >= 2 && std::string(argv[1]) == "jitter") return run_jitter(argc > 2 ? unsigned(std::atoi(argv[2])) : 1);
   if (argc >= 4 && std::string(argv[1]) == "pull")
     return run_pull(std::atoi(argv[2]) == 3, std::atof(argv[3]), argc > 4 ? unsigned(std::atoi(argv[4])) : 1);
   if (argc < 3) {
     std::fprintf(stderr, "usage: %s PERIODS DYNAMIC [WINDOWS] [SEED] [TRACE_CHANNEL]\n"
-                 "       %s pull ORDER CODE_ERROR [SEED]\n       %s realign PERIODS [SEED]\n       %s jitter [SEED]\n",
-                 argv[0], argv[0], argv[0], argv[0]);
+                 "       %s pull ORDER CODE_ERROR [SEED]\n       %s realign PERIODS [SEED]\n       %s recovery [SEED]\n"
+                 "       %s jitter [SEED]\n",
+                 argv[0], argv[0], argv[0], argv[0], argv[0]);
     return 2;
   }
   const int periods = std::atoi(argv[1]);
