@@ -112,9 +112,12 @@ window ends, unmoved by a bit change inside the window, its gain applied
 once per window, and its gate in PLL lock), the edge search and realignment of 4- and
 5-period integrations from every starting offset on a plant that runs each
 integration for the length the last command set, the C/N0 estimate (its envelope gain and
-window bias table, one window against the estimator's formula in double
-precision within 0.2 dB, the mean of 400 windows of Gaussian prompts at
-45 dB-Hz, and the window restart after a discontinuity), and hardware
+window bias table, the envelope correction computed from its formula with
+the ends the specification gives, one window against the estimator's
+formula in double precision within 0.2 dB, the mean of 400 windows of
+Gaussian prompts at 45 dB-Hz, 400 windows of noise alone against the
+share of zero readings the specification gives, and the window restart
+after a discontinuity), and hardware
 loops inside the full model. It
 also checks the sine and cosine table against its formula, GPS C/A PRN 1 and 2 against the
 phase-selector construction (PRN 1 starts 1100100000), the reload count of
@@ -122,3 +125,20 @@ an L5-style register, the BOC formula, a hand-computed dump of a constant
 input, saturation over a long integration, commit, command, lost-block,
 channel-error and restart events, and 200 random channels against a
 brute-force sum over absolute sample indices.
+
+## Loop runs on the model
+
+`mgb_loop_sweep.cpp` drives the full model with the front-end model
+(`dv/plant`) block by block, with hardware loops on, and checks what the
+top-level loop tests check: the C/N0 sweep against the specification's
+bound, the pull-in sweep with the switch to the tracking profile, the
+realignment from every offset, loss of lock and recovery, and the jitter
+run. Because the model is bit-exact with the engine, these runs show the
+engine's behaviour on the same kind of stimulus in minutes instead of
+hours. They are not a substitute for the top-level tests, which compare
+the engine with the model record by record. `make loop-model` at the top
+runs them all (`SEED`, 22 being the seed of the top-level bench's front
+end); `make -C dv/model sweep`, `pull-sweep`, `realign`, `recovery` and
+`jitter` run one each. A trailing channel number on the C/N0 sweep
+(`mgb_loop_sweep PERIODS DYNAMIC WINDOWS SEED CHANNEL`) prints that
+channel's tracking every 20 ms.
