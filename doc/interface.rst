@@ -514,7 +514,12 @@ code 0. It gets SLVERR unless the codes field is 1, ``G`` is 1 to 63, the
 signal table entry of code 0 is a memory code of at least 2,048 chips and
 the chip index of ``Q`` is below that code's length. The check sees every
 earlier write to the window and the code table, and the signal table as it
-stood two core cycles before the START reached the engine.
+stood two core cycles before the START reached the engine. The engine copies
+the code length in that same cycle, and the segment search runs on the copy,
+so a signal-table write that lands in the last two cycles before the START
+is seen by neither the check nor the search, and a write during the search
+does not change its slices. A standard search takes each code's signal-table
+entry as it stands when that code's replica frame is prepared.
 
 An ABORT stops the issue of frames at once, but the frames already in the
 pipeline still pass through it. A code whose last frame was among them is

@@ -81,6 +81,7 @@ module mgb_acq
   logic [CodeNumberWidth-1:0] code_index;
   mgb_acq_code_t code;
   logic [CodeSignalWidth-1:0] first_signal;
+  logic [CodeIndexWidth-1:0] start_length;
   logic result_valid;
   logic [CodeNumberWidth-1:0] result_code;
   mgb_acq_result_t result;
@@ -123,6 +124,7 @@ module mgb_acq
       .first_signal_o   (first_signal),
       .first_mem_code_i (signals_i[first_signal].mem_code),
       .first_length_i   (signals_i[first_signal].code_length),
+      .start_length_o   (start_length),
       .result_valid_i   (result_valid),
       .result_code_i    (result_code),
       .result_i         (result)
@@ -262,7 +264,7 @@ module mgb_acq
       .abort_i             (search_abort),
       .cfg_i               (search_cfg),
       .signals_i           (signals_i),
-      .first_length_i      (signals_i[first_signal].code_length),
+      .start_length_i      (start_length),
       .code_index_o        (code_index),
       .code_i              (code),
       .replica_setup_o     (replica_setup),

@@ -54,6 +54,7 @@ module mgb_acq_regs
     output logic [CodeSignalWidth-1:0] first_signal_o,
     input  logic                       first_mem_code_i,
     input  logic [ CodeIndexWidth-1:0] first_length_i,
+    output logic [ CodeIndexWidth-1:0] start_length_o,
 
     input logic                          result_valid_i,
     input logic    [CodeNumberWidth-1:0] result_code_i,
@@ -76,6 +77,7 @@ module mgb_acq_regs
   logic [CodeIndexWidth-1:0] window_index_q;
   logic [CodeFracWidth-1:0] window_frac_q;
   logic window_ok_q;
+  logic [CodeIndexWidth-1:0] start_length_q;
   logic [CodeRateWidth-1:0] rate_q;
   logic [CodeNumberWidth-1:0] code_select_q;
   logic [CodeNumberWidth-1:0] result_select_q;
@@ -442,16 +444,22 @@ module mgb_acq_regs
 
   // A segment search needs a memory code of at least 2,048 chips and a
   // window that starts inside it. The check is registered, and a START
-  // reaches it at least two cycles after the last settings write.
+  // reaches it at least two cycles after the last settings write. The
+  // length is copied in the same cycle, and the search runs on that copy,
+  // so a signal-table write near the START is seen by both or by neither.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_ok_q <= 1'b0;
+      window_ok_q    <= 1'b0;
+      start_length_q <= '0;
     end else begin
       window_ok_q <= first_mem_code_i &&
           (first_length_i >= CodeIndexWidth'(MinSegmentCodeLength)) &&
           (window_index_q < first_length_i);
+      start_length_q <= first_length_i;
     end
   end
+
+  assign start_length_o = start_length_q;
 
   // Search outcome
   always_ff @(posedge clk_i or negedge rst_ni) begin

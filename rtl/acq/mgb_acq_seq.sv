@@ -26,7 +26,7 @@ module mgb_acq_seq
     input search_cfg_t cfg_i,
 
     input  signal_t [ Cfg.NumSignals-1:0] signals_i,
-    input  logic    [ CodeIndexWidth-1:0] first_length_i,
+    input  logic    [ CodeIndexWidth-1:0] start_length_i,
     output logic    [CodeNumberWidth-1:0] code_index_o,
     input  code_t                         code_i,
 
@@ -203,7 +203,6 @@ module mgb_acq_seq
             second_step_q  <= 1'b0;
             to_base_q      <= 1'b1;
             step_q         <= replica_step_i;
-            length_q       <= replica_signal_o.code_length;
             acc_index_q    <= cfg_q.window_index;
             acc_frac_q     <= cfg_q.window_frac;
           end
@@ -251,10 +250,9 @@ module mgb_acq_seq
         end
       endcase
 
-      // An ABORT can come before the first step loads the length, so a
-      // START takes the length of code 0 at once and parks the slice at 0.
+      // The length is the copy that the START's check saw
       if ((state_q == StateIdle) && start_i) begin
-        length_q      <= first_length_i;
+        length_q      <= start_length_i;
         slice_index_q <= '0;
       end
 
@@ -282,7 +280,15 @@ module mgb_acq_seq
   assign replica_decimation_o = cfg_i.decimation;
   assign replica_prepare_o = (state_q == StatePrepare) && !prepare_sent_q && !aborted_q &&
       !window_busy;
-  assign replica_signal_o = signals_i[code_i.signal];
+  // A segment slice wraps at the sequencer's copy of the length, so a later
+  // signal-table write cannot move it off the checked code.
+  always_comb begin
+    replica_signal_o = signals_i[code_i.signal];
+    if (cfg_q.segmented) begin
+      replica_signal_o.code_length = length_q;
+      replica_signal_o.mem_code    = 1'b1;
+    end
+  end
   assign replica_code_o = code_i;
   assign replica_segmented_o = cfg_q.segmented;
   assign replica_index_o = cfg_q.segmented ? slice_index_q : '0;
