@@ -82,9 +82,14 @@ While a capture is armed, the first word past word ``64B`` decides
 between the two cases. If it follows the word before it, the capture was
 armed late and is refused, and otherwise it is aborted on the gap. The
 boxcar takes one sample per core cycle, so words must come at least eight
-core cycles apart (at 40.96 Msps and 480 MHz they come every 94 cycles). A
-word that finds the two-word capture FIFO full aborts the capture like a
-gap. The registers and event records of the capture and the search are
+core cycles apart (at 40.96 Msps and 480 MHz they come every 94 cycles).
+A word that reaches the engine in cycle ``c`` is checked and enters the
+two-word capture FIFO in cycle ``c + 2``. The boxcar takes the FIFO's
+head word in any cycle in which it holds no word or works on lane 7 of its
+word, but not before the cycle after that word entered, and it works on
+lane ``j`` in the ``j + 1``-th cycle after the take. A word in the boxcar
+holds no FIFO entry. A word that enters while the FIFO holds two words,
+counted before any take in that cycle, aborts the capture like a gap. The registers and event records of the capture and the search are
 given in the interface document.
 
 Snapshot dump
@@ -113,7 +118,11 @@ When all 128 records are answered, the unit makes the snapshot-dumped
 event with the number written and the number not written, and DUMPING
 falls. A record that is not written (ring disabled, halted or full, record
 queue full, or an error response) is not retried, and software can simply
-dump again, because the snapshot stays valid until the next ARM.
+dump again, because the snapshot stays valid until the next ARM. A record
+whose B response comes after its ring halted counts as not written, even
+when that response is OKAY. For example, if record 40 gets SLVERR while
+records 41 to 47 are in flight and are answered OKAY, the event reports
+40 written and 88 not written.
 
 Doppler mixer
 -------------
