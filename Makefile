@@ -13,11 +13,15 @@
 #         SYN_DIR, then slow-corner timing of the netlist and a summary.
 # acq-model  NumPy model of the acquisition chain: fixed-point loss against
 #         floating point and the detection rate at 40 dB-Hz over ACQ_TRIALS
-#         seeded trials, requantized by ACQ_SHIFT. It takes a few minutes
-#         and runs outside CI.
+#         seeded trials from ACQ_SEED, requantized by ACQ_SHIFT. It takes
+#         a few minutes and runs outside CI.
 # acq-peaks  Detection rate of candidate peak statistics on the same
 #         fixed-point searches, ACQ_TRIALS trials for each of ACQ_SEEDS
-#         seeds from SEED, outside CI.
+#         seeds from ACQ_SEED, outside CI.
+# acq-budget  Floating-point detection rate with each loss of the search
+#         grid taken out in turn, ACQ_TRIALS trials from ACQ_SEED.
+# acq-noise  ACQ_NOISE noise-only searches, one code each: the ranking
+#         values against the cell values and the lag of the largest.
 # acq     Long top-level acquisition runs outside CI: the standard search of
 #         32 codes against 30 ms, 100 seeded detection trials at 40 dB-Hz
 #         (ACQ_JOBS runs at a time) and 64 channels at full load while a
@@ -60,7 +64,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq jitter clean
+.PHONY: all lint elab test formal mutants synth acq-model acq-peaks acq-budget acq-noise acq jitter clean
 
 all: lint test elab
 
@@ -157,16 +161,27 @@ synth:
 
 ACQ_TRIALS ?= 1000
 ACQ_SHIFT ?= 2
-
-acq-model:
-	python3 dv/acq/acq_study.py --trials $(ACQ_TRIALS) --seed $(SEED) --shift $(ACQ_SHIFT)
-
 ACQ_JOBS ?= 3
 ACQ_SEEDS ?= 4
+# The model studies draw their trials from seeds 101 on, apart from the
+# testbench trials of make acq.
+ACQ_SEED ?= 101
+
+acq-model:
+	python3 dv/acq/acq_study.py --trials $(ACQ_TRIALS) --seed $(ACQ_SEED) --shift $(ACQ_SHIFT)
 
 acq-peaks:
-	python3 dv/acq/peak_study.py --trials $(ACQ_TRIALS) --seed $(SEED) --seeds $(ACQ_SEEDS) \
+	python3 dv/acq/peak_study.py --trials $(ACQ_TRIALS) --seed $(ACQ_SEED) --seeds $(ACQ_SEEDS) \
 	  --shift $(ACQ_SHIFT) --jobs $(ACQ_JOBS)
+
+acq-budget:
+	python3 dv/acq/acq_study.py --budget --trials $(ACQ_TRIALS) --seed $(ACQ_SEED) --jobs $(ACQ_JOBS)
+
+ACQ_NOISE ?= 64
+
+acq-noise:
+	python3 dv/acq/acq_study.py --noise --trials $(ACQ_NOISE) --seed $(ACQ_SEED) --shift $(ACQ_SHIFT) \
+	  --jobs $(ACQ_JOBS)
 
 acq: build-tb_top
 	dv/acq/run_acq.sh $(abspath $(BUILD_DIR))/tests/tb_top/obj/Vtb_top $(abspath $(BUILD_DIR))/acq \

@@ -154,7 +154,6 @@ def search_segments(settings, codes, code_i, code_q):
     x_re, x_im = model.fft_forward(m_re, m_im, model.SIGNAL_SCHEDULE, signal_probe)
     overflow = bool(signal_probe["overflow"].any())
     tracker = model.PeakTracker(wrap=0)
-    lags = np.arange(model.SEGMENT_LAGS)
     padding = np.zeros(model.POINTS - model.SEGMENT_POINTS, dtype=np.int64)
     for segment in range(segments):
         c_re, c_im = [], []
@@ -176,8 +175,10 @@ def search_segments(settings, codes, code_i, code_q):
         z_re, z_im = model.fft_inverse(p_re, p_im, model.INVERSE_SCHEDULE, inverse_probe)
         overflow |= bool(inverse_probe["overflow"].any())
         grid = model.magnitude_fixed(z_re, z_im).sum(axis=1)[:, :model.SEGMENT_LAGS]
+        values, reported, order = model.rank_lines(grid, wrap=False)
         for b in range(grid.shape[0]):
-            tracker.push_line(grid[b], model.SEGMENT_LAGS * segment + model.SEGMENT_POINTS - lags, b)
+            tracker.push_line(values[b], model.SEGMENT_LAGS * segment + model.SEGMENT_POINTS - order,
+                              reported[b])
 
     # The model's own segment chain is written for the standard decimation and
     # rate arithmetic. Where it applies, it must agree with the chain above.

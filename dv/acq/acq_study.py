@@ -128,7 +128,7 @@ def model_checks(seed):
     grid[3, 0] = 460
     grid[4, 500] = 300
     grid[4, 501] = 300
-    fast = model.track_peaks(grid)
+    fast = model.track_peaks(grid, rank=False)
     slow = model.PeakTracker()
     for b in range(grid.shape[0]):
         for cell in range(model.POINTS):
@@ -139,6 +139,25 @@ def model_checks(seed):
     if ([e[1:] for e in fast.entries[:3]] != [(100, 2), (0, 3), (500, 4)] or 400 in values
             or 450 in values or values.count(300) != 1):
         failures.append(f"peak tracker neighbour rule: {fast.entries}")
+
+    # Ranking values against a cell-by-cell loop, in both line kinds
+    for wrap, length in ((True, model.POINTS), (False, model.SEGMENT_LAGS)):
+        grid = rng.integers(0, 1 << 31, size=(3, length))
+        values, bins, order = model.rank_lines(grid, wrap)
+        weights = np.zeros((3, length), dtype=np.int64)
+        for b in range(3):
+            for t in range(length):
+                left = grid[b, t - 1] if t > 0 or wrap else 0
+                right = grid[b, (t + 1) % length] if t < length - 1 or wrap else 0
+                weights[b, t] = grid[b, t] + max(left, right) // 2
+        for b in range(3):
+            for k, t in enumerate(list(range(1, length)) + [0]):
+                before = weights[b - 1, t] if b > 0 else 0
+                expected = ((weights[b, t] + before) // 4, b - 1 if before > weights[b, t] else b, t)
+                if (values[b, k], bins[b, k], order[k]) != expected:
+                    failures.append(f"ranking value at bin {b} position {t}: "
+                                    f"{(values[b, k], bins[b, k], order[k])} against {expected}")
+                    break
 
     # Segment search geometry at 45 dB-Hz. A C/A period is 2,048 points, so hypotheses that
     # differ by 2,048 are the same code phase.
@@ -161,6 +180,85 @@ def model_checks(seed):
     return failures
 
 
+BUDGET_CASES = ("all losses", "code phase on a lag", "Doppler on a bin centre", "no data bits",
+                "none of the three")
+
+
+def budget_trial(arguments):
+    """Floating-point detection of one trial with each grid loss taken out in turn."""
+    seed, trial, cn0 = arguments
+    frequencies, _ = model.standard_bins()
+    rng = np.random.default_rng([seed, trial])
+    prn = int(rng.integers(1, 33))
+    doppler = float(rng.uniform(-10000.0, 10000.0))
+    phase = float(rng.uniform(0.0, 20 * model.CA_LENGTH))
+    carrier = float(rng.random())
+    chips_per_point = model.DECIMATION * model.CHIP_RATE / model.SAMPLE_RATE
+    on_lag = phase - (phase % model.CA_LENGTH) % chips_per_point
+    centre = float(frequencies[int(round((doppler + 10000.0) / 500.0))])
+    cases = [(doppler, phase, True), (doppler, on_lag, True), (centre, phase, True),
+             (doppler, phase, False), (centre, on_lag, False)]
+    code = model.ca_code(prn)
+    hits = []
+    for case_doppler, case_phase, data in cases:
+        noise = np.random.default_rng([seed, trial, 1])
+        code_i, code_q = model.front_end(noise, prn, cn0, case_doppler, case_phase, carrier, data)
+        grid = model.search_float(code_i, code_q, code, frequencies)
+        lag, bin_index = model.true_cell(case_phase, case_doppler)
+        hits.append(tuple(detected(model.track_peaks(grid, rank=rank), lag, bin_index)
+                          for rank in (False, True)))
+    return hits
+
+
+def budget(count, seed, cn0, jobs):
+    """Prints the floating-point detection rate with each loss of the grid taken out."""
+    import multiprocessing
+    with multiprocessing.Pool(jobs) as pool:
+        rows = pool.map(budget_trial, [(seed, t, cn0) for t in range(count)], chunksize=5)
+    print(f"loss budget, floating point: {count} trials at {cn0:.1f} dB-Hz, seed {seed}; "
+          "detection with the cell alone and with the ranking value")
+    for index, name in enumerate(BUDGET_CASES):
+        line = []
+        for column in range(2):
+            rate = np.mean([r[index][column] for r in rows])
+            line.append(f"{100.0 * rate:5.1f} % (se {100.0 * np.sqrt(rate * (1.0 - rate) / count):.1f} %)")
+        print(f"  {name:26s} cell {line[0]}, ranking {line[1]}")
+
+
+def noise_trial(arguments):
+    """One noise-only standard search of one code: cell and ranking statistics."""
+    seed, trial, shift = arguments
+    _, words = model.standard_bins()
+    rng = np.random.default_rng([seed, trial])
+    code_i, code_q = model.front_end(rng, 1, -200.0, 0.0, 0.0, data=False)
+    prn = trial % 32 + 1
+    grid, _ = model.search_fixed(code_i, code_q, model.ca_code(prn), shift, words)
+    ranked = model.track_peaks(grid)
+    cells = model.track_peaks(grid, rank=False)
+    values, _, _ = model.rank_lines(grid)
+    return dict(prn=prn, mean_ratio=values[1:].mean() / grid.mean(),
+                ranking_top=ranked.entries[0][0] / ranked.noise_floor(), ranking_lag=int(ranked.entries[0][1]),
+                cell_top=cells.entries[0][0] / cells.noise_floor(), cell_lag=int(cells.entries[0][1]))
+
+
+def noise(count, seed, shift, jobs):
+    """Prints noise-only statistics: means, largest value over the floor, and its lag."""
+    import multiprocessing
+    with multiprocessing.Pool(jobs) as pool:
+        rows = pool.map(noise_trial, [(seed, t, shift) for t in range(count)], chunksize=2)
+    print(f"noise-only standard searches: {count} (codes 1 to 32 in turn), seed {seed}, "
+          f"requantization shift {shift}")
+    ratio = np.array([r["mean_ratio"] for r in rows])
+    print(f"  mean ranking value over mean cell value, bins 1 on: {ratio.mean():.3f}")
+    for kind in ("cell", "ranking"):
+        top = np.array([r[f"{kind}_top"] for r in rows])
+        lags = np.array([r[f"{kind}_lag"] for r in rows])
+        near = int(np.sum(np.minimum(lags, model.POINTS - lags) <= 3))
+        print(f"  largest {kind} value over its floor: mean {top.mean():.2f}, sd {top.std():.2f}, "
+              f"largest {top.max():.2f}; lag within 3 of lag 0 in {near} of {count} "
+              f"(chance {7 * count / model.POINTS:.2f})")
+
+
 def loss_figure(rows, resamples=2000, seed=7, fixed="d_fixed", floating="d_float"):
     """Loss in dB from paired deflections, and its bootstrap standard error."""
     d_fixed = np.array([r[fixed] for r in rows])
@@ -179,7 +277,18 @@ def main():
     parser.add_argument("--cn0", type=float, default=40.0)
     parser.add_argument("--shift", type=int, default=2, help="requantization shift")
     parser.add_argument("--quick", action="store_true", help="20 trials, loss only checked for sign")
+    parser.add_argument("--budget", action="store_true",
+                        help="floating-point detection with each grid loss taken out")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--noise", action="store_true",
+                        help="noise-only searches, one code each, instead of trials")
     args = parser.parse_args()
+    if args.noise:
+        noise(args.trials, args.seed, args.shift, args.jobs)
+        return 0
+    if args.budget:
+        budget(args.trials, args.seed, args.cn0, args.jobs)
+        return 0
     if args.quick:
         args.trials = 20
 

@@ -14,7 +14,9 @@ from acq_study import circular_distance, data_flip, rng_bits
 
 # The tracker's first peak is the largest ranking value, the earliest among
 # equals, whatever the neighbour rule, so each statistic is judged on the
-# argmax of its grid in stream order. Every statistic sees the same searches.
+# argmax of its values in stream order. Every statistic sees the same
+# searches. A statistic returns its values, lags and reported bins, each an
+# array of bins x positions in stream order.
 
 
 def right(grid):
@@ -25,99 +27,66 @@ def left(grid):
     return np.roll(grid, 1, axis=-1)
 
 
-def cell_lags(grid):
-    return np.broadcast_to(np.arange(model.POINTS), grid.shape)
+def in_place(values):
+    lags = np.broadcast_to(np.arange(model.POINTS), values.shape)
+    bins = np.broadcast_to(np.arange(values.shape[0])[:, None], values.shape)
+    return values, lags, bins
 
 
 def single(grid, blocks):
-    return grid, cell_lags(grid)
+    return in_place(grid)
 
 
-def pair(grid, blocks):
-    following = right(grid)
-    lags = cell_lags(grid)
-    return grid + following, np.where(grid >= following, lags, (lags + 1) % model.POINTS)
+def ranking(grid, blocks):
+    values, bins, order = model.rank_lines(grid)
+    return values, np.broadcast_to(order, values.shape), bins
 
 
-def pair_first(grid, blocks):
-    return grid + right(grid), cell_lags(grid)
+def lag_half(grid, blocks):
+    return in_place(grid + (np.maximum(left(grid), right(grid)) >> 1))
 
 
-def weighted_neighbour(numerator, shift):
+def lag_pair_sum(grid, blocks):
+    return in_place(grid + right(grid))
+
+
+def both_bins(weight_shift):
     def statistic(grid, blocks):
-        larger = np.maximum(left(grid), right(grid))
-        return grid + ((numerator * larger) >> shift), cell_lags(grid)
+        w = grid + (np.maximum(left(grid), right(grid)) >> 1)
+        padded = np.pad(w, ((1, 1), (0, 0)))
+        return in_place(w + (np.maximum(padded[:-2], padded[2:]) >> weight_shift))
     return statistic
-
-
-def quarter_both(grid, blocks):
-    return grid + ((left(grid) + right(grid)) >> 2), cell_lags(grid)
-
-
-def single_or_pair(numerator, shift):
-    def statistic(grid, blocks):
-        larger = np.maximum(left(grid), right(grid))
-        return np.maximum(grid, (numerator * (grid + larger)) >> shift), cell_lags(grid)
-    return statistic
-
-
-def triple(grid, blocks):
-    return left(grid) + grid + right(grid), cell_lags(grid)
-
-
-def coherent_sum(blocks):
-    z_re, z_im = blocks
-    s_re = z_re + right(z_re)
-    s_im = z_im + right(z_im)
-    return ((s_re * s_re + s_im * s_im) >> 2).sum(axis=1)
-
-
-def coherent_pair(grid, blocks):
-    return coherent_sum(blocks), cell_lags(grid)
 
 
 def coherent_or_single(grid, blocks):
     # With the matched replica, adjacent lags share half their noise, so
     # z[t] + z[t + 1] has three times the noise power of z[t].
-    return np.maximum(3 * grid, coherent_sum(blocks)), cell_lags(grid)
+    z_re, z_im = blocks
+    s_re = z_re + right(z_re)
+    s_im = z_im + right(z_im)
+    pair = ((s_re * s_re + s_im * s_im) >> 2).sum(axis=1)
+    return in_place(np.maximum(3 * grid, pair))
 
 
-def half_with_bins(grid, blocks):
-    values, lags = weighted_neighbour(1, 1)(grid, blocks)
-    padded = np.pad(values, ((1, 1), (0, 0)))
-    return values + (np.maximum(padded[:-2], padded[2:]) >> 1), lags
-
-
-# name, statistic, and the hardware it needs besides the present engine
-# ("tracker": a few registers, a compare and an adder in the peak tracker)
+# name, statistic, and the hardware it needs besides the cell sums
 VARIANTS = [
-    ("single", single, "the present tracker: the cell alone"),
-    ("pair", pair, "cells t and t+1 summed, reported at the larger: tracker"),
-    ("pair_first", pair_first, "cells t and t+1 summed, reported at t: tracker"),
-    ("neighbour", weighted_neighbour(1, 0), "cell plus its larger lag neighbour: tracker"),
-    ("quarter", weighted_neighbour(1, 2), "cell plus 1/4 of the larger lag neighbour: tracker"),
-    ("three_eighths", weighted_neighbour(3, 3), "cell plus 3/8 of the larger lag neighbour: tracker"),
-    ("half", weighted_neighbour(1, 1), "cell plus 1/2 of the larger lag neighbour: tracker"),
-    ("five_eighths", weighted_neighbour(5, 3), "cell plus 5/8 of the larger lag neighbour: tracker"),
-    ("three_quarters", weighted_neighbour(3, 2), "cell plus 3/4 of the larger lag neighbour: tracker"),
-    ("quarter_both", quarter_both, "cell plus 1/4 of each lag neighbour: tracker"),
-    ("single_or_pair_5_8", single_or_pair(5, 3),
-     "larger of the cell and 5/8 of it plus its larger neighbour: tracker"),
-    ("single_or_pair_3_4", single_or_pair(3, 2),
-     "larger of the cell and 3/4 of it plus its larger neighbour: tracker"),
-    ("triple", triple, "cells t-1, t and t+1 summed: tracker"),
-    ("coherent", coherent_pair, "|z[t] + z[t+1]|^2 per block: magnitude stage and wider sums"),
+    ("cell", single, "the cell alone: nothing"),
+    ("ranking", ranking, "(w + w of the bin before) / 4, w = v + larger lag neighbour / 2: "
+     "the ranking stage with two line banks"),
+    ("lag_half", lag_half, "w alone: registers"),
+    ("lag_pair", lag_pair_sum, "v[t] + v[t+1]: registers"),
+    ("both_bins_half", both_bins(1), "w + 1/2 of the larger w of both bin neighbours: "
+     "two lines of storage and a line of delay"),
+    ("both_bins_full", both_bins(0), "w + the larger w of both bin neighbours: "
+     "two lines of storage and a line of delay"),
     ("coherent_or_single", coherent_or_single,
      "larger of 3|z[t]|^2 and |z[t] + z[t+1]|^2, each summed: a second pair of sum RAMs"),
-    ("half_with_bins", half_with_bins,
-     "half, plus 1/2 of the larger bin neighbour: a 2,048-cell line RAM (reference only)"),
 ]
 
 
-def first_peak(values, lags):
-    flat = np.argmax(values.reshape(-1))
-    found_bin, position = divmod(int(flat), model.POINTS)
-    return int(lags[found_bin, position]), found_bin
+def first_peak(values, lags, bins):
+    flat = int(np.argmax(values.reshape(-1)))
+    return int(lags.reshape(-1)[flat]), int(bins.reshape(-1)[flat])
 
 
 def trial(arguments):
@@ -131,8 +100,8 @@ def trial(arguments):
     lag, bin_index = model.true_cell(phase, doppler)
     grid, stages = model.search_fixed(code_i, code_q, model.ca_code(prn), shift, words)
     tracker = model.track_peaks(grid)
-    if first_peak(*single(grid, None)) != tracker.entries[0][1:]:
-        raise AssertionError(f"seed {seed} trial {index}: argmax {first_peak(*single(grid, None))} "
+    if first_peak(*ranking(grid, None)) != tuple(int(v) for v in tracker.entries[0][1:]):
+        raise AssertionError(f"seed {seed} trial {index}: argmax {first_peak(*ranking(grid, None))} "
                              f"differs from the tracker's first peak {tracker.entries[0]}")
     hits = {}
     found = {}
@@ -157,7 +126,7 @@ def main():
     parser.add_argument("--cn0", type=float, default=40.0)
     parser.add_argument("--shift", type=int, default=2, help="requantization shift")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--misses", default="single,half", help="variants whose misses are listed")
+    parser.add_argument("--misses", default="ranking", help="variants whose misses are listed")
     args = parser.parse_args()
 
     start = time.time()
@@ -170,8 +139,8 @@ def main():
     print(f"peak statistics, fixed point: {args.trials} trials for each of seeds "
           f"{', '.join(str(s) for s in seeds)} at {args.cn0:.1f} dB-Hz, requantization shift {args.shift}")
     print("rate with its binomial standard error, hits per seed, trials gained and lost against the "
-          "present tracker, and the chance that 100 trials reach 95 at that rate")
-    baseline = np.array([r["hits"]["single"] for r in rows])
+          "cell alone, and the chance that 100 trials reach 95 at that rate")
+    baseline = np.array([r["hits"]["cell"] for r in rows])
     for name, _, hardware in VARIANTS:
         hit = np.array([r["hits"][name] for r in rows])
         rate = hit.mean()

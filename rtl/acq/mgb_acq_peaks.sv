@@ -1,10 +1,10 @@
 // Peak tracker and noise floor of the acquisition engine
 //
-// Keeps the four largest separated cells of a code in registers and takes
-// one cell per cycle: the neighbour tests and value compares against all
-// four entries run in parallel, and the new list is built from the one the
-// cell before left. The cell values are also summed, and after the code's
-// last cell a serial divider forms the noise floor in 32 cycles.
+// Keeps the four largest separated ranking values of a code in registers
+// and takes one value per cycle: the neighbour tests and value compares
+// against all four entries run in parallel, and the new list is built from
+// the one the value before left. The values are also summed, and after the
+// code's last value a serial divider forms the noise floor in 32 cycles.
 module mgb_acq_peaks
   import mgb_acq_pkg::*;
 #(
@@ -31,10 +31,13 @@ module mgb_acq_peaks
   localparam int unsigned HalfWidth = TotalWidth / 2;
   localparam logic [AcqPointWidth-1:0] LagNear = AcqPointWidth'(1);
   localparam logic [AcqPointWidth-1:0] LagNearBelow = '1;
+  localparam logic [AcqPointWidth-1:0] LagFar = AcqPointWidth'(2);
+  localparam logic [AcqPointWidth-1:0] LagFarBelow = AcqPointWidth'(AcqPoints - 2);
 
-  // Neighbour test. Lags 2,047 and 0 are adjacent in a standard search. In
-  // a segment search the hypotheses stay below 64,575, so the 16-bit
-  // difference never wraps.
+  // Neighbour test, two lags and one bin. Ranking values two lags apart
+  // share a cell. Lags wrap at 2,048 in a standard search. In a segment
+  // search the hypotheses stay below 64,575, so the 16-bit difference
+  // never wraps.
   function automatic logic neighbour(input logic segmented, input logic [LagWidth-1:0] entry_lag,
                                      input logic [BinWidth-1:0] entry_bin,
                                      input logic [LagWidth-1:0] cell_lag,
@@ -48,9 +51,11 @@ module mgb_acq_peaks
     lag_step = entry_lag[AcqPointWidth-1:0] - cell_lag[AcqPointWidth-1:0];
     hypothesis_step = entry_lag - cell_lag;
     bin_step = entry_bin - cell_bin;
-    lag_near = (lag_step == '0) || (lag_step == LagNear) || (lag_step == LagNearBelow);
+    lag_near = (lag_step == '0) || (lag_step == LagNear) || (lag_step == LagNearBelow) ||
+        (lag_step == LagFar) || (lag_step == LagFarBelow);
     hypothesis_near = (hypothesis_step == '0) || (hypothesis_step == LagWidth'(1)) ||
-        (hypothesis_step == '1);
+        (hypothesis_step == '1) || (hypothesis_step == LagWidth'(2)) ||
+        (hypothesis_step == LagWidth'(-2));
     lag_near = segmented ? hypothesis_near : lag_near;
     bin_near = (bin_step == '0) || (bin_step == BinWidth'(1)) || (bin_step == '1);
     return lag_near && bin_near;
@@ -277,6 +282,9 @@ module mgb_acq_peaks
       end
     end
   end
+
+  logic unused_line;
+  assign unused_line = cell_i.line_first ^ cell_i.line_last;
 
   assign result_valid_o = (divide_state_q == DivideDone);
   assign result_code_o = code_q;

@@ -227,6 +227,8 @@ module mgb_acq_sums
       cell_o.code_first <= s3_tag_q.code_first && (s3_lag_q == '0);
       cell_o.code_last  <= s3_tag_q.code_last &&
           (s3_tag_q.segmented ? (s3_lag_q == LastSegmentLag) : (s3_lag_q == '1));
+      cell_o.line_first <= (s3_lag_q == '0);
+      cell_o.line_last <= s3_tag_q.segmented ? (s3_lag_q == LastSegmentLag) : (s3_lag_q == '1);
       frame_done_o <= s3_last_q;
     end
   end
