@@ -684,7 +684,17 @@ average. A Doppler between two bins costs up to 0.9 dB (250 Hz off) and
 0.3 dB on average. A data-bit change inside the snapshot, in about one
 trial in ten, cancels part of one block. ``make acq-budget`` runs the
 floating-point chain with each of the three taken out in turn, on the same
-noise.
+noise (1,000 trials from seed 101, standard error about 0.5 %):
+
+==========================  ==========  =============
+Losses left in              Cell alone  Ranking value
+==========================  ==========  =============
+all three                   96.9 %      96.9 %
+all but the code phase      98.0 %      97.2 %
+all but the Doppler         98.3 %      97.0 %
+all but the data bits       97.4 %      97.7 %
+none of the three           99.0 %      97.8 %
+==========================  ==========  =============
 
 The plan's budget of 98.6 % took the straddle loss as recovered by the
 matched replica. It is not. The replica makes the correlation at a lag
@@ -708,14 +718,38 @@ fixed-point searches (1,000 trials for each of seeds 101 and 102) and
 checks on every trial that the tracker's first peak is the largest ranking
 value. Each candidate is judged by its detection rate, and the last column
 counts the trials that it finds and the cell alone misses, and the reverse.
+Below, ``w = v + max(v[t - 1], v[t + 1]) / 2`` as in `Ranking values`_,
+and the standard error of every rate is about 0.5 %.
 
-Below, ``w = v + max(v[t - 1], v[t + 1]) / 2`` as in `Ranking values`_.
-The lag step alone recovers part of the straddle loss, and adding a bin
-neighbour recovers part of the scalloping. We pair each bin with the one
-before, because that needs neither a second line of storage nor a delay of
-the results by a whole line, which taking the larger of both bin
-neighbours would. Candidates that needed a second pair of sum RAMs or a
-wider magnitude (coherent sums of adjacent lags) gained less.
+==========================================================  ========  ============  ============
+Ranking value                                               Detected  Rate          Gained, lost
+==========================================================  ========  ============  ============
+``v``, the cell alone                                       971       97.1 %        0, 0
+``(w[b] + w[b - 1]) / 4``, the engine's ranking value       978       97.8 %        14, 7
+``w`` alone                                                 969       96.9 %        5, 7
+``v[t] + v[t + 1]``                                         968       96.8 %        9, 12
+``w`` plus half the larger ``w`` of both bin neighbours     978       97.8 %        11, 4
+``w`` plus the larger ``w`` of both bin neighbours          978       97.8 %        14, 7
+larger of ``3 |z[t]|²`` and ``|z[t] + z[t + 1]|²``, summed  972       97.2 %        10, 9
+==========================================================  ========  ============  ============
+
+The lag step alone gains nothing, and it is the bin neighbour that
+recovers part of the loss, mostly the scalloping. We pair each bin with
+the one before, because that does as well as the larger of both bin
+neighbours and needs neither a second line of storage nor a delay of the
+results by a whole line. The coherent sum of adjacent lags needs a second
+pair of sum RAMs and gains less.
+
+The modeled detection rate is therefore 97.8 % with a standard error of
+0.46 %, against the cell alone at 97.1 %. That is short of the 98 % that
+we set as the model's margin for the specification's 95 of 100, although
+at 97.8 % a test of 100 trials still reaches 95 about 98 % of the time.
+The floating-point budget above shows why a statistic of noncoherent
+values cannot do much better: the ranking value flattens the response
+over code phase and Doppler, and it pays for that on signals that sit on
+a lag and a bin. Recovering more would need coherent values of
+neighbouring bins, which means keeping the complex outputs of a whole bin
+(four blocks), or a finer grid.
 
 Figures
 ~~~~~~~
