@@ -477,8 +477,11 @@ neighbours, and its spread is smaller than a cell's because it averages
 several cells. A ranking value is still compared with the noise floor,
 which is the mean ranking value, but a threshold that was set as a ratio
 for cell values must be set lower for ranking values, because the largest
-noise-only ranking values sit closer to their mean. ``make acq-noise``
-gives both ratios over noise-only searches (see `Loss and detection`_).
+noise-only ranking values sit closer to their mean. Over the 64
+noise-only searches of ``make acq-noise`` (seed 101), the mean ranking
+value is 0.818 times the mean cell value, and the largest ranking value of
+a search is 3.39 times the noise floor on average (3.95 at most), where
+the largest cell value is 4.70 times the mean cell value (5.44 at most).
 
 The stage (``mgb_acq_rank``) takes one cell per cycle. A value ``w``
 waits one cycle for its right neighbour, and the value at position 0
@@ -750,6 +753,20 @@ over code phase and Doppler, and it pays for that on signals that sit on
 a lag and a bin. Recovering more would need coherent values of
 neighbouring bins, which means keeping the complex outputs of a whole bin
 (four blocks), or a finer grid.
+
+Structured errors
+~~~~~~~~~~~~~~~~~
+
+The chain adds no fixed spur at any lag. A structured error of the
+replica, the decimation or a DC offset would raise the mean cell value at
+the same lags in every noise-only search, and averaged over such searches
+the cell values at lags 0 to 3 stay within the spread of the other lags.
+``make acq-noise`` also finds the largest value of a noise-only search
+spread over the line (1 of 64 searches within three lags of lag 0, where
+0.2 are expected). Earlier runs had three misses of PRN 30 with a false
+peak at lag 1 or 2. Each of them comes back with the signal taken out and
+in the floating-point chain alike, so it comes from the noise of that
+trial and not from the chain.
 
 Figures
 ~~~~~~~
