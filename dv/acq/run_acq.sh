@@ -22,6 +22,10 @@ runs="$logdir/runs.lst"
   echo "acq_cycles_32 +test=acq_cycles +acq_codes=32"
   echo "acq_throughput_32 +test=acq_throughput +acq_codes=32"
   echo "acq_index_wide +test=acq_index_wide"
+  echo "acq_noise_lags_long +test=acq_noise_lags +acq_snapshots=8 +acq_noise_bins=41"
+  for ((s = 1; s <= 5; s++)); do
+    echo "acq_handover_$s +test=acq_handover +acq_seed=$s"
+  done
 } > "$runs"
 
 run_one() {
@@ -60,6 +64,10 @@ grep -h "miss in trial" "$logdir"/acq_detect_*.log | sed 's/^.*miss in /  /'
 echo "detection at 40 dB-Hz: $hits of $done_trials trials (at least 95 of $trials needed)"
 grep -h "core cycles from the last snapshot sample" "$logdir/acq_cycles_32.log" | sed 's/^.*\] //'
 grep -h "no block lost" "$logdir/acq_throughput_32.log" | sed 's/^.*\] //'
+grep -h "largest cells over" "$logdir/acq_noise_lags_long.log" | sed 's/^.*\] //'
+for ((s = 1; s <= 5; s++)); do
+  grep -h "absent PRN" "$logdir/acq_handover_$s.log" | sed 's/^.*\] //; s/, count.*$//'
+done
 
 failed=$(grep -c '^FAIL' "$logdir/summary.txt")
 if [ "$done_trials" -ne "$trials" ] || [ "$hits" -lt 95 ]; then

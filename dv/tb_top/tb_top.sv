@@ -224,6 +224,7 @@ module tb_top;
   `include "tb_top_tests_acqmut.svh"
   `include "tb_top_tests_loop.svh"
   `include "tb_top_tests_handover.svh"
+  `include "tb_top_tests_acq_stress.svh"
   `include "tb_top_run.svh"
 
   // ---------------------------------------------------------------- test selection

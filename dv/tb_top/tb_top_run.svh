@@ -54,6 +54,12 @@ task automatic run_test(string name);
     "acq_dump_image": test_acq_dump_image();
     "acq_dump_refused": test_acq_dump_refused();
     "acq_dump_load": test_acq_dump_load();
+    "acq_capture_too_fast": test_acq_capture_too_fast();
+    "acq_dump_error": test_acq_dump_error();
+    "acq_dump_resets": test_acq_dump_resets();
+    "acq_dump_slow_axi": test_acq_dump_slow_axi();
+    "acq_noise_lags": test_acq_noise_lags();
+    "acq_segment_start_race": test_acq_segment_start_race();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

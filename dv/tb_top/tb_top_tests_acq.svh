@@ -555,12 +555,12 @@ task automatic test_acq_cycles();
   expect_true(acq_codes_matched == codes, $sformatf("%0d of %0d codes matched the model", acq_codes_matched, codes));
 endtask
 
-// A capture across dropped words aborts, reports the word that ended it and
-// leaves no snapshot to search. A late arm and a cancel are refused or end
+// A capture across dropped words aborts on the gap, reports the first word
+// after it and leaves no snapshot to search. A late arm and a cancel are refused or end
 // quietly, and a new capture then works.
 task automatic test_acq_capture_lost();
   acq_result_t want[$];
-  longint unsigned block, late_block, word, stall_start, stall_restart;
+  longint unsigned block, late_block, word;
   bit [31:0] status;
   int outcome;
   mgb_record_t rec;
@@ -574,42 +574,18 @@ task automatic test_acq_capture_lost();
   // no snapshot yet
   acq_start(AxilSlvErr);
 
-  // core clock stopped inside the capture window
+  // Core clock stopped from word 64 B - 2 on. The crossing releases the
+  // words it held in a burst that ends near word 64 B, which the capture
+  // FIFO holds, so the first word after the gap ends the capture as a gap.
+  // The burst of a stall further inside the snapshot ends it as too fast,
+  // which acq_capture_too_fast drives.
   block = acq_next_block(8);
   acq_arm(block);
-  stall_start = 64 * (block + 100) + 10;
-  stall_restart = 64 * (block + 100) + 60;
-  stall_core(stall_start, stall_restart);
   acq_collect = 1'b0;
+  tb_top_probe_pkg::watch_words(64 * block - 16, 64 * block + 400);
+  seg_stall(8 * (64 * block - 2) + 4, 8 * (64 * block + 40) + 4);
   acq_wait_capture(outcome);
-  acq_read_status(status);
-  note($sformatf("capture across the stall ended with outcome %0d", outcome));
-  expect_true(outcome == AcqOutcomeGap || outcome == AcqOutcomeTooFast,
-              $sformatf("capture outcome %0d after a gap, expected %0d or %0d", outcome, AcqOutcomeGap,
-                        AcqOutcomeTooFast));
-  expect_true(!status[AcqSnapshotValidBit], "SNAPSHOT_VALID set after a capture aborted on a gap");
-  acq_start(AxilSlvErr);
-  core_cycles(2000);
-  acq_drain_events();
-  if (acq_events.size() == 0) fail("no capture-aborted event");
-  else begin
-    longint unsigned low, high;
-    rec = acq_events.pop_front();
-    word = rec.beat3;
-    // a gap ends at the first word after the drop, and the burst that
-    // drains the crossing after the stall holds the words before it
-    low = outcome == AcqOutcomeGap ? stall_restart - 3 : stall_start - 8;
-    high = outcome == AcqOutcomeGap ? stall_restart + 3 : stall_start + 8;
-    expect_true(int'(rec.beat2[7:0]) == AcqEvCaptureAborted, $sformatf("event code %0d, expected %0d", rec.beat2[7:0],
-                                                                       AcqEvCaptureAborted));
-    expect_true(word >= low && word <= high,
-                $sformatf("capture aborted at word %0d, expected %0d to %0d", word, low, high));
-    expect_true(rec.beat1 == word / 64, $sformatf("capture-aborted event block %0d for word %0d", rec.beat1, word));
-    expect_true(rec.header.channel == 0 && rec.header.generation == 0 && rec.header.flags == 0,
-                "capture-aborted event header");
-    note($sformatf("capture aborted at word %0d", word));
-  end
-  acq_expect_no_event("capture across a gap");
+  stress_expect_gap(block, outcome, "gap after the snapshot start");
 
   // armed after its first word passed
   late_block = acq_next_block(0) - 2;

@@ -242,6 +242,8 @@ task automatic test_acq_handover();
   int prns[$] = '{5, 13, 22, 30};
   real dopplers[3] = '{-6410.0, 2095.0, 8880.0};
   real phases[3] = '{137.4, 611.9, 902.3};
+  real carriers[3] = '{0.17, 0.46, 0.75};
+  int seed = 0;
   acq_result_t want[$];
   acq_result_t got[4];
   longint unsigned block, done, target;
@@ -265,10 +267,18 @@ task automatic test_acq_handover();
   acq_find_script();
   acq_first_bin = -81920;
   acq_bins = 41;
-  block = acq_next_block(8);
+
+  // +acq_seed=N above 0 moves the snapshot to other noise and draws the code
+  // and carrier phases; seed 0 keeps the placement above
+  void'($value$plusargs("acq_seed=%d", seed));
+  block = acq_next_block(8 + 53 * seed);
   for (int k = 0; k < 3; k++) begin
+    if (seed > 0) begin
+      phases[k] = 1023.0 * acq_uniform(seed, 0, 2 * k);
+      carriers[k] = acq_uniform(seed, 0, 2 * k + 1);
+    end
     void'(mgb_fe_sat_ca(fe_handle, k, prns[k]));
-    handover_place(k, 1023, dopplers[k], cn0, block, phases[k], 0.17 + 0.29 * k, 1'b1, CaChipsPerBit);
+    handover_place(k, 1023, dopplers[k], cn0, block, phases[k], carriers[k], 1'b1, CaChipsPerBit);
   end
 
   // search, checked bit for bit against the NumPy model
@@ -288,8 +298,8 @@ task automatic test_acq_handover();
     if (real'(got[3].value[p]) > HandoverPeakThreshold * real'(got[3].noise))
       fail($sformatf("absent PRN %0d: peak %0d at %0.2f x floor, threshold %0.1f", prns[3], p,
                      real'(got[3].value[p]) / real'(got[3].noise), HandoverPeakThreshold));
-  note($sformatf("absent PRN %0d: largest peak %0.2f x floor, %s", prns[3],
-                 got[3].noise == 0 ? 0.0 : real'(got[3].value[0]) / real'(got[3].noise), acq_show(got[3])));
+  note($sformatf("absent PRN %0d: largest peak %0.2f x floor (seed %0d), %s", prns[3],
+                 got[3].noise == 0 ? 0.0 : real'(got[3].value[0]) / real'(got[3].noise), seed, acq_show(got[3])));
 
   // software: one commit per satellite from its top peak alone
   read_block_index(done);
