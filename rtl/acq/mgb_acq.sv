@@ -81,6 +81,7 @@ module mgb_acq
   logic [CodeNumberWidth-1:0] code_index;
   mgb_acq_code_t code;
   logic [CodeSignalWidth-1:0] first_signal;
+  logic [CodeIndexWidth-1:0] start_length;
   logic result_valid;
   logic [CodeNumberWidth-1:0] result_code;
   mgb_acq_result_t result;
@@ -123,6 +124,7 @@ module mgb_acq
       .first_signal_o   (first_signal),
       .first_mem_code_i (signals_i[first_signal].mem_code),
       .first_length_i   (signals_i[first_signal].code_length),
+      .start_length_o   (start_length),
       .result_valid_i   (result_valid),
       .result_code_i    (result_code),
       .result_i         (result)
@@ -262,7 +264,7 @@ module mgb_acq
       .abort_i             (search_abort),
       .cfg_i               (search_cfg),
       .signals_i           (signals_i),
-      .first_length_i      (signals_i[first_signal].code_length),
+      .start_length_i      (start_length),
       .code_index_o        (code_index),
       .code_i              (code),
       .replica_setup_o     (replica_setup),
@@ -465,6 +467,9 @@ module mgb_acq
   mgb_acq_cell_t cell_data;
   logic inverse_overflow;
   logic sums_idle;
+  logic rank_valid;
+  mgb_acq_cell_t rank_data;
+  logic rank_idle;
   logic peaks_idle;
 
   mgb_acq_sums #(
@@ -484,6 +489,18 @@ module mgb_acq
       .idle_o      (sums_idle)
   );
 
+  mgb_acq_rank #(
+      .cell_t(mgb_acq_cell_t)
+  ) u_rank (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cell_valid_i(cell_valid),
+      .cell_i      (cell_data),
+      .cell_valid_o(rank_valid),
+      .cell_o      (rank_data),
+      .idle_o      (rank_idle)
+  );
+
   mgb_acq_peaks #(
       .cell_t  (mgb_acq_cell_t),
       .peak_t  (mgb_acq_peak_t),
@@ -491,8 +508,8 @@ module mgb_acq
   ) u_peaks (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .cell_valid_i      (cell_valid),
-      .cell_i            (cell_data),
+      .cell_valid_i      (rank_valid),
+      .cell_i            (rank_data),
       .code_overflow_i   (code_overflow),
       .inverse_overflow_i(inverse_overflow),
       .abort_i           (search_abort),
@@ -587,7 +604,8 @@ module mgb_acq
     end
   end
 
-  assign pipeline_idle = mixer_idle && replica_idle && product_idle && sums_idle && peaks_idle &&
+  assign pipeline_idle = mixer_idle && replica_idle && product_idle && sums_idle && rank_idle &&
+      peaks_idle &&
       !forward_tag_valid && !inverse_tag_valid && !result_pending_q;
   assign done_o = search_end;
   assign idle_o = !search_busy && !capture_armed && !capture_running && !dumping && !rec_valid_o;
