@@ -28,7 +28,7 @@ task automatic stress_two_writes(bit [15:0] first_addr, bit [31:0] first_data, b
   axil.wstrb = 4'hf;
   axil.wvalid = 1'b1;
   axil.bready = 1'b1;
-  while (b_count < 2 && cycle < 2000) begin
+  while (b_count < 2 && cycle < gap + 2000) begin
     // values held from the last rising edge, sampled at the next one
     aw_fire = axil.awvalid && axil.awready;
     w_fire = axil.wvalid && axil.wready;
@@ -71,17 +71,18 @@ task automatic stress_two_writes(bit [15:0] first_addr, bit [31:0] first_data, b
 endtask
 
 // ---------------------------------------------------------------- capture FIFO
-// The capture's boxcar takes one sample per cycle, eight cycles a word, and
-// a word that finds its two-word FIFO full aborts the capture as too fast.
-// The document fixes neither how soon the boxcar takes a word from the FIFO
-// nor whether the word in the boxcar still holds its FIFO entry, so the
-// outcome is predicted for both readings and for a take-up of 0 to 2 cycles.
+// The acquisition document's rule: a word that reaches the engine in cycle
+// c enters the two-word FIFO in cycle c + 2, the boxcar takes the head word
+// when it is empty or on lane 7, never before the cycle after the word
+// entered, and spends eight cycles on it, and a word that enters while the
+// FIFO holds two words (counted before a take in that cycle) aborts the
+// capture as too fast. Only differences of cycles matter, so the cycle in
+// which a word left the ingest unit stands for c.
 localparam int StressWordCycles = 8;
 
 typedef struct {
   int              outcome;
-  longint unsigned word_low;
-  longint unsigned word_high;
+  longint unsigned word;
   longint unsigned run_end;
   string           text;
 } stress_prediction_t;
@@ -89,10 +90,10 @@ typedef struct {
 // Words first, first + 1, ... in the order they left the ingest unit, up to
 // the first word that does not follow its predecessor
 function automatic void stress_run_of(longint unsigned first, output longint unsigned words[$],
-                                      output realtime times[$], output longint unsigned after);
+                                      output longint unsigned cycles[$], output longint unsigned after);
   int start = -1;
   words.delete();
-  times.delete();
+  cycles.delete();
   after = 0;
   foreach (tb_top_probe_pkg::word_index[k])
     if (tb_top_probe_pkg::word_index[k] == first) begin
@@ -106,75 +107,60 @@ function automatic void stress_run_of(longint unsigned first, output longint uns
       break;
     end
     words.push_back(tb_top_probe_pkg::word_index[k]);
-    times.push_back(tb_top_probe_pkg::word_time[k]);
+    cycles.push_back(tb_top_probe_pkg::word_cycle[k]);
   end
 endfunction
 
-// First word that finds the FIFO full, or 0
-function automatic longint unsigned stress_overflow(longint unsigned words[$], realtime times[$], int take_up,
-                                                    int entries_held);
-  int arrival[$];
-  int start[$];
-  foreach (times[k]) arrival.push_back(seg_cycles(times[0], times[k]));
+// First word that enters a full FIFO, or 0
+function automatic longint unsigned stress_overflow(longint unsigned words[$], longint unsigned cycles[$]);
+  longint unsigned take[$];
   foreach (words[k]) begin
-    int waiting = 0;
-    int begin_at = arrival[k] + take_up;
-    if (k > 0 && start[k-1] + StressWordCycles > begin_at) begin_at = start[k-1] + StressWordCycles;
-    for (int j = k > 4 ? k - 4 : 0; j < k; j++) begin
-      if (start[j] > arrival[k]) waiting++;
-      else if (entries_held == 2 && start[j] + StressWordCycles > arrival[k]) waiting++;
-    end
-    if (waiting >= 2) return words[k];
-    start.push_back(begin_at);
+    longint unsigned enter = cycles[k] + 2;
+    longint unsigned at = enter + 1;
+    int held = 0;
+    for (int j = k > 4 ? k - 4 : 0; j < k; j++) if (take[j] >= enter) held++;
+    if (held >= 2) return words[k];
+    if (k > 0 && take[k-1] + StressWordCycles > at) at = take[k-1] + StressWordCycles;
+    take.push_back(at);
   end
   return 0;
 endfunction
 
 // Outcome of a capture from word first (64 B) on, with last the snapshot's
-// last word: complete, a gap, too fast, or -1 where the readings differ
+// last word: complete, a gap or too fast, with the word that ends it
 function automatic stress_prediction_t stress_predict(longint unsigned first, longint unsigned last);
   stress_prediction_t p;
   longint unsigned words[$];
-  realtime times[$];
-  longint unsigned after;
-  int overflows = 0;
-  int readings = 0;
-  stress_run_of(first, words, times, after);
+  longint unsigned cycles[$];
+  longint unsigned after, overflow;
   p.outcome = -1;
-  p.word_low = '1;
-  p.word_high = 0;
+  p.word = 0;
+  stress_run_of(first, words, cycles, after);
   p.run_end = words.size() > 0 ? words[$] : 0;
+
   // word 64 B lost: the first word past it cannot follow its predecessor
   if (words.size() == 0) begin
     foreach (tb_top_probe_pkg::word_index[k])
       if (tb_top_probe_pkg::word_index[k] > first) begin
         p.outcome = AcqOutcomeGap;
-        p.word_low = tb_top_probe_pkg::word_index[k];
-        p.word_high = p.word_low;
+        p.word = tb_top_probe_pkg::word_index[k];
         break;
       end
-    p.text = $sformatf("word %0d never left the ingest unit, next word %0d", first, p.word_high);
+    p.text = $sformatf("word %0d never left the ingest unit, next word %0d", first, p.word);
     return p;
   end
-  for (int take_up = 0; take_up <= 2; take_up++)
-    for (int held = 1; held <= 2; held++) begin
-      longint unsigned word = stress_overflow(words, times, take_up, held);
-      readings++;
-      if (word != 0) begin
-        overflows++;
-        if (word < p.word_low) p.word_low = word;
-        if (word > p.word_high) p.word_high = word;
-      end
-    end
-  if (overflows == readings) p.outcome = AcqOutcomeTooFast;
-  else if (overflows == 0 && p.run_end >= last) p.outcome = AcqOutcomeComplete;
-  else if (overflows == 0 && after != 0) begin
+
+  overflow = stress_overflow(words, cycles);
+  if (overflow != 0) begin
+    p.outcome = AcqOutcomeTooFast;
+    p.word = overflow;
+  end else if (p.run_end >= last) p.outcome = AcqOutcomeComplete;
+  else if (after != 0) begin
     p.outcome = AcqOutcomeGap;
-    p.word_low = after;
-    p.word_high = after;
+    p.word = after;
   end
-  p.text = $sformatf("words %0d to %0d in a run, next word %0d, %0d of %0d readings overflow (words %0d to %0d)",
-                     first, p.run_end, after, overflows, readings, overflows > 0 ? p.word_low : 0, p.word_high);
+  p.text = $sformatf("words %0d to %0d in a run, next word %0d, FIFO full at word %0d", first, p.run_end, after,
+                     overflow);
   return p;
 endfunction
 
@@ -201,8 +187,7 @@ task automatic stress_check_abort(stress_prediction_t p, int outcome, string wha
   expect_true(rec == acq_event(AcqEvCaptureAborted, word / 64, word),
               $sformatf("%s: capture-aborted event %s", what, show(rec)));
   if (p.outcome >= 0)
-    expect_true(word >= p.word_low && word <= p.word_high,
-                $sformatf("%s: event names word %0d, expected %0d to %0d", what, word, p.word_low, p.word_high));
+    expect_true(word == p.word, $sformatf("%s: event names word %0d, the word stream gives %0d", what, word, p.word));
   note($sformatf("%s: event names word %0d", what, word));
   acq_expect_no_event(what);
 endtask
@@ -310,9 +295,9 @@ endtask
 
 localparam int StressWritten = 40;
 
-// An error response on record 40 and every later slot of a dump, with four
-// channels tracking, then DUMP and START in back-to-back writes in both
-// orders
+// An error response on record 40 of a dump, with four channels tracking.
+// Records already issued behind it are answered OKAY but count as not
+// written. Then DUMP and START in back-to-back writes in both orders.
 task automatic test_acq_dump_error();
   longint unsigned block;
   byte unsigned formula[];
@@ -333,14 +318,13 @@ task automatic test_acq_dump_error();
   // pins, so it rests while the dump checks and the raw writes run.
   final_sync(sync_lag);
 
-  // error response on the ring's slots from record 40 of the dump on
+  // error response on the slot of record 40
   stress_ring3(RingWriteIndex, first);
   stress_ring3(RingSequence, sequence_before);
   stress_ring3(RingDrops, drops_before);
   reg_read(RegQueueDrops, queue_before);
-  for (int j = StressWritten; j < DumpRecords; j++)
-    mem.error_on_range(dump_slot_addr((first + j) % dump_ring_size),
-                       dump_slot_addr((first + j) % dump_ring_size) + 40'd63, AxiSlvErr);
+  mem.error_on_range(dump_slot_addr((first + StressWritten) % dump_ring_size),
+                     dump_slot_addr((first + StressWritten) % dump_ring_size) + 40'd63, AxiSlvErr);
   dump_poison_ring();
   reg_write(RegIrqStatus, 32'h1 << IrqRingHalted);
   events_before = dump_events.size();
@@ -599,6 +583,8 @@ int unsigned stress_dump_written;
 int unsigned stress_dump_dropped;
 bit stress_driver_stop;
 bit stress_driver_done;
+real stress_dump_start[$];
+real stress_dump_end[$];
 
 // Dumps back to back; records may be dropped when the record queue is full,
 // and every dump must account for all 128
@@ -612,8 +598,10 @@ task automatic stress_dump_driver(longint unsigned block, byte unsigned formula[
     stress_ring3(RingWriteIndex, first);
     stress_ring3(RingDrops, drops_before);
     stress_ring3(RingSequence, sequence_before);
+    stress_dump_start.push_back($realtime);
     reg_write(AcqCaptureCtrl, AcqCaptureDump);
     dump_wait_end(events_before, what, status);
+    stress_dump_end.push_back($realtime);
     if (dump_events.size() <= events_before) begin
       fail($sformatf("%s: no snapshot-dumped event", what));
       break;
@@ -745,6 +733,16 @@ task automatic test_acq_dump_slow_axi();
       worst_block = b;
     end
     if (latency >= 50000.0) late++;
+    if (b == first_epoch_block) begin
+      bit overlapped = 1'b0;
+      foreach (stress_dump_start[d])
+        if (d < stress_dump_end.size() && stress_dump_start[d] < meas_landed[512 * b] &&
+            stress_dump_end[d] > dump_block_time[b])
+          overlapped = 1'b1;
+      note($sformatf("block %0d, where all 64 channels dump and latch: %0d measurement records, the last %0.2f us after the epoch%s",
+                     b, records, latency / 1000.0, overlapped ? ", during a snapshot dump" : ""));
+      expect_true(overlapped, "no snapshot dump ran while the records of the heavy block were written");
+    end
   end
   note($sformatf("%0d dumps: %0d snapshot records written, %0d not written; QUEUE_DROPS %0d", stress_dumps,
                  stress_dump_written, stress_dump_dropped, queue_drops));
@@ -829,7 +827,7 @@ task automatic test_acq_noise_lags();
   end
   total = lags.size();
 
-  // chi-square over 4 lag bin_count up to 63 cells and 8 bin_count from 64 on
+  // chi-square over 4 lag bins up to 63 cells and 8 bins from 64 on
   cells_bins = total >= 64 ? 8 : 4;
   chi_limit = cells_bins == 8 ? 24.32 : 16.27;
   foreach (histogram[b]) histogram[b] = 0;
@@ -837,7 +835,7 @@ task automatic test_acq_noise_lags();
   expected = real'(total) / real'(cells_bins);
   for (int b = 0; b < cells_bins; b++) chi += (real'(histogram[b]) - expected) * (real'(histogram[b]) - expected) / expected;
   near_limit = stress_limit(total, p_near, 0.005);
-  note($sformatf("%0d largest cells over %0d lag bin_count: chi-square %0.2f, limit %0.2f; %0d at lags 0 to 3, %0.3f expected, limit %0d",
+  note($sformatf("%0d largest cells over %0d lag bins: chi-square %0.2f, limit %0.2f; %0d at lags 0 to 3, %0.3f expected, limit %0d",
                  total, cells_bins, chi, chi_limit, near, real'(total) * p_near, near_limit));
   expect_true(total == 32 * snapshots, $sformatf("%0d largest cells of %0d", total, 32 * snapshots));
   expect_true(chi < chi_limit, $sformatf("largest cells not uniform over lags: chi-square %0.2f, limit %0.2f", chi,
@@ -859,17 +857,24 @@ task automatic test_acq_noise_lags();
 endtask
 
 // ---------------------------------------------------------------- acq_segment_start_race
-// A signal-table LENGTH write just before a segment START, and just after
-// it. The START is checked against the table as it stood two cycles before
-// it reached the engine, so a tight write may or may not count, but the
-// search must then use one length throughout. A START that passed with a
-// length that would have been refused must search with the other one.
+// A signal-table LENGTH write just before a segment START, and after it.
+// The START is checked against the table as it stood two cycles before it
+// reached the engine, and the search runs on the length that the check
+// saw, so a tight write may or may not count, but the search must use one
+// length throughout. A START that passed with a length that would have been
+// refused must search with the other one, and a write after the START must
+// not reach the search. The AXI4-Lite port takes one write at a time, so
+// the START is taken at least a few cycles after the LENGTH write, and the
+// sweep shows how close it comes.
 localparam int RaceBase = 100;
 localparam int RaceSignal = 1;
 localparam int RaceLength = 4092;
 localparam int RaceShort = 4000;
 localparam int RaceInvalid = 2000;
 localparam int RaceGaps = 5;
+
+// a write in the search's second replica slice
+localparam int RaceLateGap = 3000;
 
 typedef struct {
   int          old_length;
@@ -931,18 +936,20 @@ task automatic race_trial(race_case_t c, int gap, string what);
   if (!accepted) begin
     acq_read_status(status);
     expect_true(!status[AcqBusyBit], $sformatf("%s: refused START left BUSY set", what));
-    note($sformatf("%s: START refused, %0d cycles after the LENGTH write was taken", what, taken));
+    note($sformatf("%s: START refused, the second write taken %0d cycles after the first", what, taken));
     return;
   end
   acq_wait_search(status);
   expect_true(status[AcqDoneBit] && int'(status[21:16]) == 1, $sformatf("%s: status %08h", what, status));
   acq_read_result(0, got, last);
   if (c.old_valid && acq_same(got, c.want_old)) begin
-    note($sformatf("%s: START taken, search with %0d chips (the length before the write)", what, c.old_length));
+    note($sformatf("%s: START taken (writes %0d cycles apart), search with %0d chips (the length before the write)",
+                   what, taken, c.old_length));
     expected.push_back(c.want_old);
     acq_check(expected, 1, 1'b0, what);
   end else if (c.new_valid && acq_same(got, c.want_new)) begin
-    note($sformatf("%s: START taken, search with %0d chips (the length after the write)", what, c.new_length));
+    note($sformatf("%s: START taken (writes %0d cycles apart), search with %0d chips (the length after the write)",
+                   what, taken, c.new_length));
     expect_true(!c.after, $sformatf("%s: the search used a length written after its START", what));
     expected.push_back(c.want_new);
     acq_check(expected, 1, 1'b0, what);
@@ -1001,5 +1008,7 @@ task automatic test_acq_segment_start_race();
     cases[k].after = 1'b1;
     race_trial(cases[k], 0, $sformatf("START, then LENGTH %0d to %0d, window %0d", cases[k].old_length,
                                       cases[k].new_length, cases[k].window));
+    race_trial(cases[k], RaceLateGap, $sformatf("START, then LENGTH %0d to %0d in the second slice, window %0d",
+                                                cases[k].old_length, cases[k].new_length, cases[k].window));
   end
 endtask

@@ -9,10 +9,12 @@ package tb_top_probe_pkg;
   longint unsigned last_word;
   longint unsigned word_index[$];
   realtime word_time[$];
+  longint unsigned word_cycle[$];
 
   function automatic void watch_words(longint unsigned first, longint unsigned last);
     word_index.delete();
     word_time.delete();
+    word_cycle.delete();
     first_word = first;
     last_word = last;
     watch = 1'b1;
@@ -38,13 +40,18 @@ module tb_top_word_probe
   timeunit 1ns;
   timeprecision 1ps;
 
+  // Core clock edges, which a stopped clock does not advance
+  longint unsigned cycle;
+
   always @(posedge clk_i) begin
+    cycle++;
     if (rst_ni && word_valid_o && tb_top_probe_pkg::watch) begin
       longint unsigned index;
       index = longint'(word_o.index);
       if (index >= tb_top_probe_pkg::first_word && index <= tb_top_probe_pkg::last_word) begin
         tb_top_probe_pkg::word_index.push_back(index);
         tb_top_probe_pkg::word_time.push_back($realtime);
+        tb_top_probe_pkg::word_cycle.push_back(cycle);
       end
     end
   end
