@@ -25,7 +25,7 @@
 # acq     Long top-level acquisition runs outside CI: the standard search of
 #         32 codes against 30 ms, 100 seeded detection trials at 40 dB-Hz
 #         (ACQ_JOBS runs at a time) and 64 channels at full load while a
-#         32-code search runs, the lags of the largest noise cells over eight
+#         32-code search runs, the lags of the first noise peaks over eight
 #         snapshots of all 32 codes and 41 bins, and the handover test on
 #         seeds 1 to 5. Every search is compared with the NumPy model.
 # jitter  The top-level jitter test at full length, outside CI (ten minutes

@@ -64,7 +64,7 @@ grep -h "miss in trial" "$logdir"/acq_detect_*.log | sed 's/^.*miss in /  /'
 echo "detection at 40 dB-Hz: $hits of $done_trials trials (at least 95 of $trials needed)"
 grep -h "core cycles from the last snapshot sample" "$logdir/acq_cycles_32.log" | sed 's/^.*\] //'
 grep -h "no block lost" "$logdir/acq_throughput_32.log" | sed 's/^.*\] //'
-grep -h "largest cells over" "$logdir/acq_noise_lags_long.log" | sed 's/^.*\] //'
+grep -h "first peaks over" "$logdir/acq_noise_lags_long.log" | sed 's/^.*\] //'
 for ((s = 1; s <= 5; s++)); do
   grep -h "absent PRN" "$logdir/acq_handover_$s.log" | sed 's/^.*\] //; s/, count.*$//'
 done

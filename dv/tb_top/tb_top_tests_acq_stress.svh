@@ -774,9 +774,10 @@ function automatic int stress_limit(int n, real p, real alpha);
   return n + 1;
 endfunction
 
-// Noise alone on all 32 C/A codes. Each code's largest cell must fall on a
-// lag drawn uniformly from 0 to 2,047: a chi-square over equal lag bins
-// (false-alarm rate 0.1 %) and the count of largest cells at lags 0 to 3
+// Noise alone on all 32 C/A codes. Each code's first peak, its largest
+// ranking value, must fall on a lag drawn uniformly from 0 to 2,047: a
+// chi-square over equal lag bins (false-alarm rate 0.1 %) and the count of
+// first peaks at lags 0 to 3
 // against a binomial tail of 0.5 %. With several snapshots each code's own
 // count at lags 0 to 3 is held to a tail of 0.5 % over all 32 codes. CI
 // searches one snapshot over three bins; +acq_snapshots and +acq_noise_bins
@@ -820,7 +821,7 @@ task automatic test_acq_noise_lags();
       if (got.lag[0] < StressNearLags) begin
         near++;
         near_by_prn[k]++;
-        note($sformatf("noise snapshot %0d: PRN %0d has its largest cell at lag %0d, %0.2f x floor", s, prns[k],
+        note($sformatf("noise snapshot %0d: PRN %0d has its first peak at lag %0d, %0.2f x floor", s, prns[k],
                        got.lag[0], real'(got.value[0]) / real'(got.noise)));
       end
     end
@@ -835,12 +836,12 @@ task automatic test_acq_noise_lags();
   expected = real'(total) / real'(cells_bins);
   for (int b = 0; b < cells_bins; b++) chi += (real'(histogram[b]) - expected) * (real'(histogram[b]) - expected) / expected;
   near_limit = stress_limit(total, p_near, 0.005);
-  note($sformatf("%0d largest cells over %0d lag bins: chi-square %0.2f, limit %0.2f; %0d at lags 0 to 3, %0.3f expected, limit %0d",
+  note($sformatf("%0d first peaks over %0d lag bins: chi-square %0.2f, limit %0.2f; %0d at lags 0 to 3, %0.3f expected, limit %0d",
                  total, cells_bins, chi, chi_limit, near, real'(total) * p_near, near_limit));
-  expect_true(total == 32 * snapshots, $sformatf("%0d largest cells of %0d", total, 32 * snapshots));
-  expect_true(chi < chi_limit, $sformatf("largest cells not uniform over lags: chi-square %0.2f, limit %0.2f", chi,
+  expect_true(total == 32 * snapshots, $sformatf("%0d first peaks of %0d", total, 32 * snapshots));
+  expect_true(chi < chi_limit, $sformatf("first peaks not uniform over lags: chi-square %0.2f, limit %0.2f", chi,
                                          chi_limit));
-  expect_true(near < near_limit, $sformatf("%0d largest cells at lags 0 to 3, limit %0d", near, near_limit));
+  expect_true(near < near_limit, $sformatf("%0d first peaks at lags 0 to 3, limit %0d", near, near_limit));
   if (snapshots >= 2) begin
     prn_limit = 0;
     for (int k = 1; k <= snapshots; k++)
@@ -850,7 +851,7 @@ task automatic test_acq_noise_lags();
       end
     for (int k = 0; k < 32; k++)
       expect_true(prn_limit == 0 || near_by_prn[k] < prn_limit,
-                  $sformatf("PRN %0d: %0d of %0d largest cells at lags 0 to 3, limit %0d", prns[k], near_by_prn[k],
+                  $sformatf("PRN %0d: %0d of %0d first peaks at lags 0 to 3, limit %0d", prns[k], near_by_prn[k],
                             snapshots, prn_limit));
     note($sformatf("per code limit %0d of %0d snapshots at lags 0 to 3", prn_limit, snapshots));
   end
