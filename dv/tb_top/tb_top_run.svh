@@ -61,6 +61,12 @@ task automatic run_test(string name);
     "realign_five": test_realign_five();
     "lock_recovery": test_lock_recovery();
     "pull_in_sweep_short": test_pull_in_sweep_short();
+    "acq_capture_too_fast": test_acq_capture_too_fast();
+    "acq_dump_error": test_acq_dump_error();
+    "acq_dump_resets": test_acq_dump_resets();
+    "acq_dump_slow_axi": test_acq_dump_slow_axi();
+    "acq_noise_lags": test_acq_noise_lags();
+    "acq_segment_start_race": test_acq_segment_start_race();
     default: begin
       bit found;
       run_sweep_test(name, found);
