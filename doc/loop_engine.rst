@@ -362,12 +362,13 @@ and 50 dB-Hz up to 5 ms, and 1.5 dB at 50 dB-Hz and 20 ms.
 **Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
 correlator's losses: the three-level carrier table, the sample
 quantization and the code offset of the prompt), the estimate's bias is
-within 0.3 dB for 35 to 50 dB-Hz and every integration length of the
+within 0.5 dB for 35 to 50 dB-Hz and every integration length of the
 table, and within 0.6 dB at 30 dB-Hz from 2 ms on, for windows of 32 or
 more updates. At 30 dB-Hz and 1 ms there is no such bound. A test that
 averages ``K`` windows allows three times the spread over ``sqrt(K)`` on
-top of that, and a single window lies within its bias in the table plus
-or minus four times its spread. Amplitude wander, such as the code offset
+top of that. A single window lies within its bias in the table less four
+times its spread and plus five times it, because the logarithm of the
+noise estimate is skewed toward high readings. Amplitude wander, such as the code offset
 moving under the DLL's noise, counts as noise (see above), so a test
 states the wander its prompt has.
 
@@ -656,7 +657,13 @@ gated by the PLL lock flag (``fll_wide = 1``, ``fll_gate = 1``,
 ``fll_window = 3``), so word 4 becomes 0x0F9A58A0. A 200 Hz error gives
 ``eF`` near 0.2 cycle at the end of each window and moves ``VEL`` by
 about 64 Hz each time. Software switches a channel from this profile to
-the tracking one with a commit.
+the tracking one with a commit. The loop-init of the commit starts the
+filters from the rates it is given and sets ``ACC`` to 0, so a
+third-order loop on a Doppler ramp goes through its ramp transient again
+after the switch. Software should give the commit the carrier rate in
+force and the code rate aided from it (the chip rate times one plus the
+carrier over the carrier frequency), not the code rate in force, which
+carries the DLL's last proportional step into ``BASE``.
 
 **Pull-in.** The acquisition hands over a carrier within half a bin
 (250 Hz) and a code phase within half a lag (a quarter chip) of the truth.
