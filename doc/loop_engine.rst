@@ -102,19 +102,6 @@ results are ORed, ``n`` is the bit length of that (0 for zero), and
 when ``CROSS = DOT = 0``. It is the mean phase advance from one
 integration to the next over the window, in units of 2^-16 cycle.
 
-A data-bit change between the two prompts of a pair turns that pair's
-product around. With ``fll_wide`` clear the angle is folded into half a
-cycle, so that this does not matter, and the pull-in range is a quarter
-cycle per integration (250 Hz at 1 ms). Near that edge the noise folds the
-angle over and the FLL stalls. With ``fll_wide`` set the angle covers the
-whole cycle (500 Hz at 1 ms). A single pair then gives an error of half a
-cycle at a bit change, but in a window of several pairs the turned-around
-product only shortens the sum and leaves its angle alone, as long as
-fewer than half of the window's pairs hold a bit change. With
-``M N < Nb`` a window holds at most one. The wide setting with a window of
-8 or 16 pairs is meant for pull-in from an acquisition estimate, whose
-error can reach half a 500 Hz bin.
-
 The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
 drops out of the FLL term, and it is applied once per window with its
 shift reduced by ``fll_window``, so that the FLL's bandwidth does not
@@ -122,9 +109,8 @@ depend on ``M``. A profile must have ``KF.s`` at least ``fll_window``.
 When it has not, the shift is taken as 0.
 With the profile's ``fll_gate`` bit set, the FLL term is dropped
 (``eF`` is not applied, though it is still reported) when the PLL lock
-flag computed by the same update is set. The FLL then pulls the carrier
-in, the PLL takes over at lock and its tracking sees neither the FLL's
-noise nor its bit changes, and the FLL comes back when the lock is lost.
+flag computed by the same update is set. `Pull-in from an acquisition
+estimate`_ explains the window, the whole-cycle angle and the gate.
 
 **Early minus late.** ``ME`` and ``ML`` are the CORDIC magnitudes of
 ``(iE, qE)`` and ``(iL, qL)`` (``four_quadrant = 0``, the angle is unused).
@@ -193,6 +179,95 @@ plus carrier aiding, ``R = BASE + ratio * (F - FREF) + C1 D`` in extended
 units. The outputs use the integrators as they stood before the update,
 which adds one update of delay inside the filter and changes its noise
 bandwidth by well under 1% for ``Bn T`` up to 0.02.
+
+Pull-in from an acquisition estimate
+------------------------------------
+
+The acquisition hands a channel over with a carrier within half a
+Doppler bin (250 Hz) and a code phase within half a lag (a quarter chip)
+of the truth. From every such start, with data bits on, the loops must
+reach PLL lock within a stated time, keep the lock when software then
+switches the channel to its tracking profile, and go on to bit sync. The
+PLL alone pulls in over a few tens of hertz, so the FLL has to bring the
+carrier there first.
+
+**Why a single pair does not do.** A data-bit change between the two
+prompts of a pair turns that pair's product around. With ``fll_wide``
+clear the angle is folded into half a cycle, so that this does not
+matter, and the pull-in range is a quarter cycle per integration
+(250 Hz at 1 ms). That is exactly the handover range, and near its edge
+the noise folds the angle over and the FLL stalls (at 40 dB-Hz the angle
+of one pair has about 0.07 cycle of noise). With ``fll_wide`` set the
+angle covers the whole cycle (500 Hz at 1 ms), but every bit change then
+kicks the FLL by half a cycle times ``KF``, 20 Hz for a 10 Hz FLL, which
+keeps the PLL from locking.
+
+**Design.** The pull-in profile combines three settings of the FLL, all
+defined under `Discriminators`_ and `Loop filters`_:
+
+* A window of ``M = 2^fll_window`` pairs. The cross and dot products are
+  summed over the window and the angle is taken once, at its end. A
+  turned-around product only shortens the sum and leaves its angle alone,
+  as long as fewer than half of the window's pairs hold a bit change,
+  and with ``M N < Nb`` a window holds at most one. The gain is applied
+  once per window with ``M`` times the weight, so the FLL's bandwidth
+  does not depend on ``M``.
+* The whole-cycle angle (``fll_wide = 1``), so the range is half a cycle
+  per integration, twice the handover range.
+* The gate (``fll_gate = 1``). The FLL's term is dropped while the PLL
+  lock flag is set. A 10 Hz FLL has several hertz of frequency noise at
+  40 dB-Hz, enough to keep a 15 Hz PLL from locking, so the FLL pulls the
+  carrier in, the PLL takes over at lock and its tracking sees neither the
+  FLL's noise nor its bit changes. The FLL comes back when the lock is
+  lost.
+
+Bit synchronization starts at PLL lock, so its one-period search
+integrations run with the FLL gated off. Pairs of integrations of
+different lengths (at the start and end of a search, and at a
+realignment) measure the advance between centres that are not ``N``
+periods apart, and an ungated FLL takes that error as it comes.
+
+Once the PLL is locked, software switches the channel to its tracking
+profile (no FLL) with a commit. The loop-init of the commit starts the
+filters from the rates it is given and sets ``ACC`` to 0, so a
+third-order loop on a Doppler ramp goes through its ramp transient again
+after the switch. Software should give the commit the carrier rate in
+force and the code rate aided from it (the chip rate times one plus the
+carrier over the carrier frequency), not the code rate in force, which
+carries the DLL's last proportional step into ``BASE``. The example
+pull-in profile is under `Profiles`_.
+
+**Study and bound.** ``make pull-in-study`` runs the loops on such
+starts in floating point (200 trials for each start of -250, -240, -150, +150, +240 and +250 Hz,
+code errors up to a quarter chip, data bits at random edges, 40 dB-Hz,
+1 ms integrations, lock filter shift 4 and lock fraction 38, 3 s per
+trial). It compares the folded and the wide FLL on single pairs with the
+windowed one, with and without the gate. With the example's windowed and
+gated FLL and a 15 Hz second-order PLL, every trial reached a PLL lock
+that lasted, 95% of them within 380 ms and all within 790 ms. With an
+18 Hz third-order PLL, 95% locked within 850 ms and all within 1,940 ms.
+In every trial the loop held the carrier within 25 Hz after a switch to
+the tracking profile (no FLL) 100 ms after the lock. The folded FLL
+stalls at the edge of its range: from 240 and 250 Hz it takes up to
+2.6 s, and a quarter to a half of those trials lose the carrier after the
+switch, having locked on a false frequency. The wide FLL on single pairs
+is kicked by every bit change and gives a lasting lock in only 34 to 44%
+of trials, and the windowed one without the gate keeps enough noise in
+lock to take up to 2.6 s.
+
+With code errors up to half a chip (``PULL_IN_ARGS="--schemes gated
+--code 0.5"``) the windowed and gated FLL locked every trial, 95% within
+420 ms and all within 690 ms with the second-order PLL, and 95% within
+850 ms and all within 1,710 ms with the third-order one. The study does
+not model the DLL's discriminator. It lets the code error decay with the
+time constant of a 2 Hz first-order DLL and takes the prompt's loss as
+``1 - |tau|`` for a code error ``tau`` in chips.
+
+So with data bits at 40 dB-Hz, a channel started within half a bin of the
+carrier and half a chip of the code on the example's pull-in profile
+reaches PLL lock within 1 s with the second-order PLL and within 2.5 s
+with the third-order one, and it keeps the lock after a switch to the
+tracking profile.
 
 Period index and continuity
 ---------------------------
@@ -657,46 +732,8 @@ gated by the PLL lock flag (``fll_wide = 1``, ``fll_gate = 1``,
 ``fll_window = 3``), so word 4 becomes 0x0F9A58A0. A 200 Hz error gives
 ``eF`` near 0.2 cycle at the end of each window and moves ``VEL`` by
 about 64 Hz each time. Software switches a channel from this profile to
-the tracking one with a commit. The loop-init of the commit starts the
-filters from the rates it is given and sets ``ACC`` to 0, so a
-third-order loop on a Doppler ramp goes through its ramp transient again
-after the switch. Software should give the commit the carrier rate in
-force and the code rate aided from it (the chip rate times one plus the
-carrier over the carrier frequency), not the code rate in force, which
-carries the DLL's last proportional step into ``BASE``.
-
-**Pull-in.** The acquisition hands over a carrier within half a bin
-(250 Hz) and a code phase within half a lag (a quarter chip) of the truth.
-``make pull-in-study`` runs the loops on such starts in floating point
-(200 trials for each start of -250, -240, -150, +150, +240 and +250 Hz,
-code errors up to a quarter chip, data bits at random edges, 40 dB-Hz,
-1 ms integrations, lock filter shift 4 and lock fraction 38, 3 s per
-trial). It compares the folded and the wide FLL on single pairs with the
-windowed one, with and without the gate. With the example's windowed and
-gated FLL and a 15 Hz second-order PLL, every trial reached a PLL lock
-that lasted, 95% of them within 380 ms and all within 790 ms. With an
-18 Hz third-order PLL, 95% locked within 850 ms and all within 1,940 ms.
-In every trial the loop held the carrier within 25 Hz after a switch to
-the tracking profile (no FLL) 100 ms after the lock. The folded FLL
-stalls at the edge of its range: from 240 and 250 Hz it takes up to
-2.6 s, and a quarter to a half of those trials lose the carrier after the
-switch, having locked on a false frequency. The wide FLL on single pairs
-is kicked by every bit change and gives a lasting lock in only 34 to 44%
-of trials, and the windowed one without the gate keeps enough noise in
-lock to take up to 2.6 s.
-With code errors up to half a chip (``PULL_IN_ARGS="--schemes gated
---code 0.5"``) the windowed and gated FLL locked every trial, 95% within
-420 ms and all within 690 ms with the second-order PLL, and 95% within
-850 ms and all within 1,710 ms with the third-order one. The study does
-not model the DLL's discriminator. It lets the code error decay with the
-time constant of a 2 Hz first-order DLL and takes the prompt's loss as
-``1 - |tau|`` for a code error ``tau`` in chips.
-
-So with data bits at 40 dB-Hz, a channel started within half a bin of the
-carrier and half a chip of the code on the example's pull-in profile
-reaches PLL lock within 1 s
-with the second-order PLL and within 2.5 s with the third-order one, and
-it keeps the lock after a switch to the tracking profile.
+the tracking one with a commit (see `Pull-in from an acquisition
+estimate`_).
 
 Reset
 -----
