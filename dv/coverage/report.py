@@ -82,7 +82,7 @@ class Exclusion:
         self.path = path
         self.where = where
         self.reason = reason
-        self.used = 0
+        self.used = set()
         self.lines = None
         self.pattern = None
         if where in ("*", "simulation-only", "returning-function"):
@@ -229,7 +229,8 @@ def main():
                 excluded = False
                 for exclusion in exclusions:
                     if exclusion.matches(path, line, text):
-                        exclusion.used += 1
+                        exclusion.used.add((path, line, fields.get("n"), fields["t"],
+                                            fields.get("o")))
                         excluded = True
                         break
                 if excluded:
@@ -249,7 +250,7 @@ def main():
         normalized.append(out_file)
 
     for exclusion in exclusions:
-        if exclusion.used == 0:
+        if not exclusion.used:
             fail(f"exclusions.txt:{exclusion.number}: '{exclusion.path} | {exclusion.where}' "
                  "excludes nothing; remove it or fix its place")
 
@@ -332,7 +333,7 @@ def main():
     print(f"{'total':<12} {line_percent:6.1f}% {total[0]:4}/{total[1]:<4}"
           f" {branch_percent:6.1f}% {total[2]:4}/{total[3]:<4}")
     for exclusion in exclusions:
-        print(f"excluded {exclusion.used:5} points: {exclusion.path} | {exclusion.where}")
+        print(f"excluded {len(exclusion.used):5} points: {exclusion.path} | {exclusion.where}")
 
     for path in unmeasured:
         print(f"FAIL {path} has logic but no coverage point in any bench")
