@@ -113,7 +113,10 @@ void profile(const Design &d, uint32_t w[8]) {
   const int floor_db = int(std::ceil(1.24 - 10.0 * std::log10(t) - window_bias(kWindow) / 256.0));
   for (int k = 0; k < 8; ++k) w[k] = 0;
   w[0] = gain_field(k2 * carrier) << 16 | gain_field(k1 * carrier);
-  w[1] = gain_field(4.0 * d.fll * carrier) << 16 | gain_field(k3 * carrier);
+  // the FLL shift must reach the window; at this rate the gain is lowered until it does
+  uint32_t fll = gain_field(4.0 * d.fll * carrier);
+  if (d.pull && fll != 0 && (fll >> 10) < 3) fll = 3u << 10 | 1023u;
+  w[1] = fll << 16 | gain_field(k3 * carrier);
   w[2] = gain_field(c2 * code) << 16 | gain_field(c1 * code);
   w[3] = uint32_t(as) << 24 | am;
   w[4] = 38u << 18 | 4u << 15 | uint32_t(kWindow) << 12 | 8u << 8 | 20u << 3;
@@ -311,7 +314,9 @@ int run_pull(bool third, double cerr, unsigned seed) {
       all = all && (switched[k] ? b >= switch_block[k] + 4 * 1300 : b >= target + 4 * uint64_t(bound_ms + 150));
     if (all) break;
   }
-  int failures = 0;
+  const std::string warnings = model.take_warnings();
+  if (!warnings.empty()) std::printf("model warnings:\n%s", warnings.substr(0, 400).c_str());
+  int failures = warnings.empty() ? 0 : 1;
   for (int k = 0; k < cases; ++k) {
     const double lock_ms = lock_at[k] == ~0ull ? -1.0 : double(lock_at[k] - start) / 2048.0;
     const bool ok = switched[k] && lock_ms <= bound_ms && held[k] && synced[k] && worst_phase[k] <= 0.1 &&

@@ -51,6 +51,17 @@ function automatic int cn0_floor(loop_design_t d);
   return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) - window_bias(d.cn0_window) / 256.0));
 endfunction
 
+// The FLL gain field, whose shift must be at least the FLL window (loop
+// engine specification, "Discriminators"). At the low sample rate a gain
+// of 40 Hz per cycle needs a shift of 1, so the gain is lowered to the
+// largest one whose shift reaches the window. The pull-in profiles then run
+// a 3.9 Hz FLL there instead of 10 Hz.
+function automatic bit [15:0] fll_field(real value, int window);
+  bit [15:0] f = gain_field(value);
+  if (value > 0.0 && int'(f[15:10]) < window) f = {6'(window), 10'd1023};
+  return f;
+endfunction
+
 function automatic profile_words_t loop_profile(loop_design_t d);
   profile_words_t w;
   real carrier = 4294967296.0 / fs_model;
@@ -86,7 +97,7 @@ function automatic profile_words_t loop_profile(loop_design_t d);
   t_offset = $rtoi(-10.0 * $log10(d.integration) * 256.0 + 0.5);
   foreach (w[k]) w[k] = '0;
   w[0] = {gain_field(k2 * carrier), gain_field(k1 * carrier)};
-  w[1] = {gain_field(4.0 * d.fll_hz * carrier), gain_field(k3 * carrier)};
+  w[1] = {fll_field(4.0 * d.fll_hz * carrier, d.fll_window), gain_field(k3 * carrier)};
   w[2] = {gain_field(c2 * code), gain_field(c1 * code)};
   w[3] = {2'd0, 6'(as), 24'(am)};
   // no tap shift, lock filter shift 4, lock fraction 38/64
@@ -589,8 +600,11 @@ task automatic run_pull_in(real ferr[6], real cerr[6], int profile = ProfilePull
     watch_lock(3 * k + 1, k);
   end
   set_epochs(1'b1, 512 * (target + 4) + 203, 2048);
-  lock_from_sample = 512 * (target + 1200);
-  run_checked(test_blocks(1800));
+  // the specification bounds the second-order pull-in at 1 s
+  lock_from_sample = 512 * (target + 4400);
+  watchdog_fe = 64'd6_000_000;
+  watchdog_core = 64'd18_000_000;
+  run_checked(test_blocks(6400));
   finish_checked();
   check_final_status(45.0);
   note($sformatf("pull-in: %0d measurements checked, worst phase %0.3f cycles, worst code %0.3f chips",
