@@ -111,11 +111,12 @@ that set their timing in ``make synth``:
 Block               Module                     Cells     Paths it keeps
 ==================  =========================  ========  ==================================================
 ``corr_datapath``   ``mgb_corr_datapath``      29,918    carrier NCO, tap accumulators, measurement latch
-``codegen_phase``   ``mgb_codegen_phase``                code NCO and its latch
+``codegen_phase``   ``mgb_codegen_phase``       9,994    code NCO and its latch
 ``acq_product``     ``mgb_acq_product``         8,287    code-spectrum RAM, product multiply and rounding
-``acq_fft``         ``mgb_acq_fft``                      butterflies, twiddle multiplies, delay-line RAMs
+``acq_fft``         ``mgb_acq_fft``            62,188    butterflies, twiddle multiplies, delay-line RAMs
 ==================  =========================  ========  ==================================================
 
+One FFT (``acq_fft``) is itself about 62,000 cells, at the limit of a run.
 A block is laid out with the same SDC, so its ports get the same budgets
 as a unit's. The acquisition product holds the 2,048 x 39 RAM, which is
 167 um tall, so its core utilization is set to 12 % to make room for it.
