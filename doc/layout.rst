@@ -69,6 +69,22 @@ per unit, the worst ten endpoints and every endpoint under 300 ps. We keep
 300 ps before placement for the wire delay and clock skew that the layout
 adds.
 
+==========================================  ==========================  ===============
+Figure                                      Result                      Measured by
+==========================================  ==========================  ===============
+Cells, area, macros                         496,004, 108,318 um2, 20    ``make synth``
+Worst setup slack, ``clk_i``                +42 ps (loop bit sync)      ``make synth``
+Worst setup slack, ``fe_clk_i``             +15,263 ps                  ``make synth``
+Worst slack, crossing bound                 +1,797 ps                   ``make synth``
+Endpoints under 300 ps                      253                         ``make synth``
+==========================================  ==========================  ===============
+
+The 253 tight endpoints are in the acquisition engine (215, of which 206
+are the read of the sums RAM into its adder), the loop engine (33, its bit
+synchronizer counters and MAC operands), the ingest (3), the correlator
+(1) and the code generator (1). Synthesis maps the design again on every
+run, so these figures move by some tens of picoseconds from run to run.
+
 The acquisition product (``mgb_acq_product``) used to feed its 16 x 16
 multiplies straight from the code-spectrum RAM output. The RAM output is
 now registered first, and each multiply is made of two 16 x 8 partial
@@ -129,6 +145,23 @@ slack at each corner and the number of unrouted nets. ``syn/pnr_summary.py``
 then prints one line per unit, and a missing report or an unparsed line
 fails the unit.
 
+Layout results
+--------------
+
+====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
+Unit                  Cells  Util   Area um2  Setup   Hold      DRC      Un-   Run time  Result
+                             %                WC ps   BC ps              routed
+====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
+timebase              7,279  45.3   1,233     +502    +23       0        0     67 min    pass
+====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
+
+These figures are from ``make pnr-timebase`` and ``syn/pnr_summary.py``.
+Run times were measured with about 30 other jobs on eight cores. The other
+units and blocks have no layout result yet. The ingest ran for about two
+hours and stopped in detailed routing with its violations still being
+repaired, and the acquisition product was stopped once in detailed routing
+when its host ran out of memory.
+
 Netlist simulation
 ------------------
 
@@ -140,4 +173,10 @@ testbench holds both resets for 20 core cycles, releases them, and requires
 every control output (AXI valids and readies, response codes, interrupts
 and ``pulse_o``) to be known on each of the next 200 core clock edges. It
 then reads ``ID`` and writes and reads back ``IRQ_ENABLE`` through the
-AXI4-Lite port.
+AXI4-Lite port. On the netlist of ``make synth`` above it passes, with the
+control outputs known on all 200 edges and both register values as the
+register map gives them.
+
+This is a directed test of its own, not a test of the top-level testbench,
+which reaches into the hierarchy of the RTL and would not build against a
+flat netlist of this size in the time we had.
