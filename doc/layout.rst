@@ -157,10 +157,11 @@ timebase              7,279  45.3   1,233     +502    +23       0        0     6
 
 These figures are from ``make pnr-timebase`` and ``syn/pnr_summary.py``.
 Run times were measured with about 30 other jobs on eight cores. The other
-units and blocks have no layout result yet. The ingest ran for about two
-hours and stopped in detailed routing with its violations still being
-repaired, and the acquisition product was stopped once in detailed routing
-when its host ran out of memory.
+units and blocks have no layout result yet. The ingest was stopped in
+detailed routing after about two hours, with its violations still being
+repaired, to free memory for the acquisition product. That run was killed
+once in detailed routing (signal 9, most likely the out-of-memory killer)
+and was started again from global routing.
 
 Netlist simulation
 ------------------
@@ -177,6 +178,5 @@ AXI4-Lite port. On the netlist of ``make synth`` above it passes, with the
 control outputs known on all 200 edges and both register values as the
 register map gives them.
 
-This is a directed test of its own, not a test of the top-level testbench,
-which reaches into the hierarchy of the RTL and would not build against a
-flat netlist of this size in the time we had.
+This is a directed test of its own. The top-level testbench reaches into
+the hierarchy of the RTL, so it is not run on the flat netlist.
