@@ -39,6 +39,7 @@ module mgb_acq_product
   localparam int unsigned LowWidth = 8;
   localparam int unsigned HighWidth = FftDataWidth - LowWidth;
 
+  typedef logic signed [2*FftDataWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [RoundedWidth-1:0] rounded_t;
 
@@ -147,8 +148,9 @@ module mgb_acq_product
   // Stage 3: partial products
   // Each 16 x 16 product is made of two 16 x 8 products, one with the signed
   // high byte of the code value and one with its unsigned low byte, which
-  // are added in the next stage. A whole multiply in one cycle kept less
-  // than 300 ps of slack before placement.
+  // are added in the next stage. A whole multiply in one cycle, or the join
+  // and the conjugate sum in one cycle, kept less than 300 ps of slack
+  // before placement.
   function automatic split_product_t multiply(input fft_data_t point, input fft_data_t code);
     split_product_t product;
     product.high = point * $signed(code[FftDataWidth-1:LowWidth]);
@@ -156,8 +158,8 @@ module mgb_acq_product
     return product;
   endfunction
 
-  function automatic sum_t join_product(input split_product_t product);
-    return (sum_t'(product.high) <<< LowWidth) + sum_t'(product.low);
+  function automatic product_t join_product(input split_product_t product);
+    return (product_t'(product.high) <<< LowWidth) + product_t'(product.low);
   endfunction
 
   logic s3_valid_q;
@@ -191,13 +193,15 @@ module mgb_acq_product
     end
   end
 
-  // Stage 4: product with the conjugate
+  // Stage 4: whole products
   logic s4_valid_q;
   logic s4_first_q;
   logic s4_last_q;
   tag_t s4_tag_q;
-  sum_t s4_i_q;
-  sum_t s4_q_q;
+  product_t s4_ii_q;
+  product_t s4_qq_q;
+  product_t s4_qi_q;
+  product_t s4_iq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,19 +209,49 @@ module mgb_acq_product
       s4_first_q <= 1'b0;
       s4_last_q  <= 1'b0;
       s4_tag_q   <= '0;
-      s4_i_q     <= '0;
-      s4_q_q     <= '0;
+      s4_ii_q    <= '0;
+      s4_qq_q    <= '0;
+      s4_qi_q    <= '0;
+      s4_iq_q    <= '0;
     end else begin
       s4_valid_q <= s3_valid_q;
       s4_first_q <= s3_first_q;
       s4_last_q  <= s3_last_q;
       s4_tag_q   <= s3_tag_q;
-      s4_i_q     <= join_product(s3_ii_q) + join_product(s3_qq_q);
-      s4_q_q     <= join_product(s3_qi_q) - join_product(s3_iq_q);
+      s4_ii_q    <= join_product(s3_ii_q);
+      s4_qq_q    <= join_product(s3_qq_q);
+      s4_qi_q    <= join_product(s3_qi_q);
+      s4_iq_q    <= join_product(s3_iq_q);
     end
   end
 
-  // Stage 5: rounding into the inverse FFT
+  // Stage 5: product with the conjugate
+  logic s5_valid_q;
+  logic s5_first_q;
+  logic s5_last_q;
+  tag_t s5_tag_q;
+  sum_t s5_i_q;
+  sum_t s5_q_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+      s5_first_q <= 1'b0;
+      s5_last_q  <= 1'b0;
+      s5_tag_q   <= '0;
+      s5_i_q     <= '0;
+      s5_q_q     <= '0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+      s5_first_q <= s4_first_q;
+      s5_last_q  <= s4_last_q;
+      s5_tag_q   <= s4_tag_q;
+      s5_i_q     <= sum_t'(s4_ii_q) + sum_t'(s4_qq_q);
+      s5_q_q     <= sum_t'(s4_qi_q) - sum_t'(s4_iq_q);
+    end
+  end
+
+  // Stage 6: rounding into the inverse FFT
   function automatic fft_data_t round_product(input sum_t value, output logic clipped);
     rounded_t scaled;
     sum_t biased;
@@ -238,8 +272,8 @@ module mgb_acq_product
   logic clipped_q;
 
   always_comb begin
-    rounded_i = round_product(s4_i_q, clipped_i);
-    rounded_q = round_product(s4_q_q, clipped_q);
+    rounded_i = round_product(s5_i_q, clipped_i);
+    rounded_q = round_product(s5_q_q, clipped_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,12 +282,12 @@ module mgb_acq_product
       out_o       <= '0;
       tag_o       <= '0;
     end else begin
-      out_valid_o   <= s4_valid_q;
-      out_o.first   <= s4_first_q;
+      out_valid_o   <= s5_valid_q;
+      out_o.first   <= s5_first_q;
       out_o.shift   <= InverseMask;
       out_o.point.i <= rounded_i;
       out_o.point.q <= rounded_q;
-      tag_o         <= s4_tag_q;
+      tag_o         <= s5_tag_q;
     end
   end
 
@@ -270,8 +304,8 @@ module mgb_acq_product
   logic product_clipped;
   logic handoff;
 
-  assign product_clipped = s4_valid_q && (clipped_i || clipped_q);
-  assign handoff = s4_valid_q && s4_last_q && s4_tag_q.code_last && (s4_tag_q.block == '1);
+  assign product_clipped = s5_valid_q && (clipped_i || clipped_q);
+  assign handoff = s5_valid_q && s5_last_q && s5_tag_q.code_last && (s5_tag_q.block == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,7 +331,8 @@ module mgb_acq_product
 
   assign code_overflow_valid_o = handoff_valid_q;
   assign code_overflow_o = handoff_q;
-  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !out_valid_o;
+  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q &&
+      !out_valid_o;
 
 `ifndef SYNTHESIS
   // Assertions
