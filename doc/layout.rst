@@ -90,7 +90,7 @@ multiplies straight from the code-spectrum RAM output. The RAM output is
 now registered first, each multiply is made of two 16 x 8 partial products
 (the code value's signed high byte and unsigned low byte), and the partial
 products are joined in a stage of their own before the conjugate sum. The
-pipeline is three cycles longer and its results are unchanged. The figures
+pipeline is two cycles longer and its results are unchanged. The figures
 above were measured before the join stage was added, when the join and the
 conjugate sum in one cycle were the product's worst path at +252 ps.
 
