@@ -69,12 +69,30 @@ per unit, the worst ten endpoints and every endpoint under 300 ps. We keep
 300 ps before placement for the wire delay and clock skew that the layout
 adds.
 
+==========================================  ==========================  ===============
+Figure                                      Result                      Measured by
+==========================================  ==========================  ===============
+Cells, area, macros                         496,004, 108,318 um2, 20    ``make synth``
+Worst setup slack, ``clk_i``                +42 ps (loop bit sync)      ``make synth``
+Worst setup slack, ``fe_clk_i``             +15,263 ps                  ``make synth``
+Worst slack, crossing bound                 +1,797 ps                   ``make synth``
+Endpoints under 300 ps                      253                         ``make synth``
+==========================================  ==========================  ===============
+
+The 253 tight endpoints are in the acquisition engine (215, of which 206
+are the read of the sums RAM into its adder), the loop engine (33, its bit
+synchronizer counters and MAC operands), the ingest (3), the correlator
+(1) and the code generator (1). Synthesis maps the design again on every
+run, so these figures move by some tens of picoseconds from run to run.
+
 The acquisition product (``mgb_acq_product``) used to feed its 16 x 16
 multiplies straight from the code-spectrum RAM output. The RAM output is
-now registered first, and each multiply is made of two 16 x 8 partial
-products (the code value's signed high byte and unsigned low byte) that
-the next stage adds together with the conjugate sum. The pipeline is one
-cycle longer and its results are unchanged.
+now registered first, each multiply is made of two 16 x 8 partial products
+(the code value's signed high byte and unsigned low byte), and the partial
+products are joined in a stage of their own before the conjugate sum. The
+pipeline is two cycles longer and its results are unchanged. The figures
+above were measured before the join stage was added, when the join and the
+conjugate sum in one cycle were the product's worst path at +252 ps.
 
 Unit layout
 -----------
@@ -111,11 +129,12 @@ that set their timing in ``make synth``:
 Block               Module                     Cells     Paths it keeps
 ==================  =========================  ========  ==================================================
 ``corr_datapath``   ``mgb_corr_datapath``      29,918    carrier NCO, tap accumulators, measurement latch
-``codegen_phase``   ``mgb_codegen_phase``                code NCO and its latch
+``codegen_phase``   ``mgb_codegen_phase``       9,994    code NCO and its latch
 ``acq_product``     ``mgb_acq_product``         8,287    code-spectrum RAM, product multiply and rounding
-``acq_fft``         ``mgb_acq_fft``                      butterflies, twiddle multiplies, delay-line RAMs
+``acq_fft``         ``mgb_acq_fft``            62,188    butterflies, twiddle multiplies, delay-line RAMs
 ==================  =========================  ========  ==================================================
 
+One FFT (``acq_fft``) is itself about 62,000 cells, at the limit of a run.
 A block is laid out with the same SDC, so its ports get the same budgets
 as a unit's. The acquisition product holds the 2,048 x 39 RAM, which is
 167 um tall, so its core utilization is set to 12 % to make room for it.
@@ -128,6 +147,24 @@ slack at each corner and the number of unrouted nets. ``syn/pnr_summary.py``
 then prints one line per unit, and a missing report or an unparsed line
 fails the unit.
 
+Layout results
+--------------
+
+====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
+Unit                  Cells  Util   Area um2  Setup   Hold      DRC      Un-   Run time  Result
+                             %                WC ps   BC ps              routed
+====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
+timebase              7,279  45.3   1,233     +502    +23       0        0     67 min    pass
+====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
+
+These figures are from ``make pnr-timebase`` and ``syn/pnr_summary.py``.
+Run times were measured with about 30 other jobs on eight cores. The other
+units and blocks have no layout result yet. The ingest was stopped in
+detailed routing after about two hours, with its violations still being
+repaired, to free memory for the acquisition product. That run was killed
+once in detailed routing (signal 9, most likely the out-of-memory killer)
+and was started again from global routing.
+
 Netlist simulation
 ------------------
 
@@ -139,4 +176,9 @@ testbench holds both resets for 20 core cycles, releases them, and requires
 every control output (AXI valids and readies, response codes, interrupts
 and ``pulse_o``) to be known on each of the next 200 core clock edges. It
 then reads ``ID`` and writes and reads back ``IRQ_ENABLE`` through the
-AXI4-Lite port.
+AXI4-Lite port. On the netlist of ``make synth`` above it passes, with the
+control outputs known on all 200 edges and both register values as the
+register map gives them.
+
+This is a directed test of its own. The top-level testbench reaches into
+the hierarchy of the RTL, so it is not run on the flat netlist.
