@@ -717,8 +717,8 @@ Ranking statistic
 ~~~~~~~~~~~~~~~~~
 
 ``make acq-peaks`` applies candidate ranking values to the same
-fixed-point searches (1,000 trials for each of seeds 101 and 102) and
-checks on every trial that the tracker's first peak is the largest ranking
+fixed-point searches (``ACQ_TRIALS=500 ACQ_SEEDS=2``, 500 trials for each
+of seeds 101 and 102) and checks on every trial that the tracker's first peak is the largest ranking
 value. Each candidate is judged by its detection rate, and the last column
 counts the trials that it finds and the cell alone misses, and the reverse.
 Below, ``w = v + max(v[t - 1], v[t + 1]) / 2`` as in `Ranking values`_,
@@ -744,7 +744,10 @@ results by a whole line. The coherent sum of adjacent lags needs a second
 pair of sum RAMs and gains less.
 
 The modeled detection rate is therefore 97.8 % with a standard error of
-0.46 %, against the cell alone at 97.1 %. That is short of the 98 % that
+0.46 %, against the cell alone at 97.1 %. These trials are the ones the
+ranking value was chosen on, out of seven candidates, and the split of
+14 trials gained against 7 lost is not significant on its own (a sign
+test gives p = 0.19), so the gain over the cell alone is not yet shown. That is short of the 98 % that
 we set as the model's margin for the specification's 95 of 100, although
 at 97.8 % a test of 100 trials still reaches 95 about 98 % of the time.
 The floating-point budget above shows why a statistic of noncoherent
@@ -752,7 +755,10 @@ values cannot do much better: the ranking value flattens the response
 over code phase and Doppler, and it pays for that on signals that sit on
 a lag and a bin. Recovering more would need coherent values of
 neighbouring bins, which means keeping the complex outputs of a whole bin
-(four blocks), or a finer grid.
+(four blocks), or a finer grid. A segment search also loses the lag term
+at the edges of its lines: hypotheses at lag 0 of one segment and lag 1,024 of the next
+sit in different lines, so a signal between them is ranked without its
+neighbour.
 
 Structured errors
 ~~~~~~~~~~~~~~~~~
