@@ -747,7 +747,13 @@ The modeled detection rate is therefore 97.8 % with a standard error of
 0.46 %, against the cell alone at 97.1 %. These trials are the ones the
 ranking value was chosen on, out of seven candidates, and the split of
 14 trials gained against 7 lost is not significant on its own (a sign
-test gives p = 0.19), so the gain over the cell alone is not yet shown. That is short of the 98 % that
+test gives p = 0.19), so the gain over the cell alone is not yet shown.
+On held-out trials (``make acq-peaks ACQ_SEED=103 ACQ_SEEDS=2
+ACQ_TRIALS=200``, 400 trials that played no part in the choice) the
+ranking value and the cell alone both detect 387 of 400 (96.75 %,
+standard error 0.89 %), with 6 trials gained and 6 lost. The ranking
+value therefore has no shown margin over the cell alone, and the modeled
+rate stays below 98 %. That is short of the 98 % that
 we set as the model's margin for the specification's 95 of 100, although
 at 97.8 % a test of 100 trials still reaches 95 about 98 % of the time.
 The floating-point budget above shows why a statistic of noncoherent
