@@ -753,7 +753,10 @@ ACQ_TRIALS=200``, 400 trials that played no part in the choice) the
 ranking value and the cell alone both detect 387 of 400 (96.75 %,
 standard error 0.89 %), with 6 trials gained and 6 lost. The ranking
 value therefore has no shown margin over the cell alone, and the modeled
-rate stays below 98 %. That is short of the 98 % that
+rate stays below 98 %. On the RTL, the 100 testbench trials of ``make acq``
+(seed 1) detect 96 of 100, with misses in trials 1, 20, 27 and 78, every
+search bit-exact with the model. The 32-code search of the same run ends
+10,820,169 core cycles (22.5 ms) after the last snapshot sample. That is short of the 98 % that
 we set as the model's margin for the specification's 95 of 100, although
 at 97.8 % a test of 100 trials still reaches 95 about 98 % of the time.
 The floating-point budget above shows why a statistic of noncoherent
