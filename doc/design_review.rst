@@ -293,3 +293,262 @@ engines were added.
      - ``tb_corr`` and ``tb_loop`` give the same cycle and record counts
        before and after.
 
+
+Closure of the loop engine, acquisition and host
+------------------------------------------------
+
+These faults were found by the top-level tests, by reading, or by the
+verifiers' models while the loop engine, the acquisition ranking and the
+host registers were brought to their targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - C1
+     - Satellites at 45 dB-Hz and 10 Hz Doppler read 37 to 41 dB-Hz. The
+       estimate used the in-phase amplitude ``|iP|``, so the residual
+       phase (the three-level carrier table steps it at low Doppler)
+       counted as noise: 15 degrees rms cost 2.9 dB at 45 dB-Hz.
+     - high
+     - The window sums the prompt's CORDIC envelope and takes out the
+       noise along the signal, with a window-bias table and a low-ratio
+       correction table. Only full-length continuous updates enter.
+     - ``tb_loop`` ``cn0_phase`` (12 degree phase sawtooth), top-level
+       ``hw_epoch_edge`` and ``hw_data_bit``, pass. ``make cn0-study``
+       gives the accuracy table. Top-level ``cn0_short`` fails its bias
+       bound (README known issues).
+   * - C2
+     - The envelope estimate of noise alone read about 31 dB-Hz at 1 ms,
+       so code lock never cleared.
+     - high
+     - Low-ratio correction table in the C/N0 arithmetic.
+     - Top-level ``loss_of_lock`` and ``lock_recovery``, pass.
+   * - C3
+     - A channel with 4- or 5-period integrations that start off the bit
+       edge was never realigned. With ``N`` dividing ``Nb`` the histogram
+       saw only boundary positions, so ``int_count`` equalled ``N``.
+     - high
+     - After PLL lock a channel with ``N > 1`` searches the bit edge on
+       one-period integrations, and the declaring dump moves the
+       boundary onto the edge. Continuity follows the length that each
+       command sets.
+     - ``tb_loop`` ``realign`` (every length from random offsets) and
+       ``discontinuity``; top-level ``realign_four``, ``realign_five``
+       and ``hw_data_bit``, pass.
+   * - C4
+     - From 240 Hz with data bits, each bit change kicked the whole-cycle
+       FLL by half a cycle, and the third-order profile slipped.
+     - high
+     - Windowed FLL (cross and dot summed over ``2^fll_window`` pairs,
+       one whole-cycle angle per window) and a gate that drops the FLL
+       term in PLL lock.
+     - ``tb_loop`` ``pull_in_edge`` passes; ``make loop-model`` gives 30
+       of 30 pull-in cases within the stated bound. Top-level status in
+       the README.
+   * - C5
+     - The loop engine's MAC operand selection had +64 ps of setup slack
+       before placement.
+     - medium
+     - Operands are selected one cycle ahead into registers, with the
+       41-cycle latency kept.
+     - A synthesis of the loop engine alone gave 416 ps; ``tb_loop``
+       bit-exact and at 41 cycles, pass. ``make synth`` of the whole
+       design is in the README.
+   * - C6
+     - A CHAN_STATUS read in the cycle after the correlator consumed a
+       commit saw commit-pending 0 with the old generation and enable.
+     - medium
+     - The pending unit keeps the consumed commit in the status until
+       the stage cycle, with an assertion.
+     - Top-level ``host_commit_pending`` polls the bit every cycle of
+       start, reprogram, stop, refused, cancelled and restart commits,
+       passes, and failed on the old design.
+   * - C7
+     - Two front-end resets while STOP holds the correlator merged, and
+       the blocks between them were neither reported nor counted.
+     - medium
+     - The merge is kept and specified, and the abandoned blocks are
+       added to BLOCKS_LOST.
+     - Top-level ``fe_reset_merge``, passes, and failed on the old
+       design. Blocks of an abandoned count still get no event
+       (README known issues).
+   * - C8
+     - A LENGTH write to the signal table after a segment START changed
+       the code length under a running search.
+     - high
+     - The START copies the length into one register that both its
+       check and the search use.
+     - Top-level ``acq_segment_start_race``, passes, and failed on the
+       old design with an assertion.
+   * - C9
+     - The mutant runner passed ``TESTS=all`` for whole-bench rows, which
+       ran no test and exited with an error, so those rows counted as
+       killed untested.
+     - medium
+     - No test selection for whole-bench rows, a run passes only when it
+       ran a test, and every named test runs on the unchanged design
+       first.
+     - ``make mutants``: the loop engine's rows killed by a full
+       ``tb_loop`` run.
+
+Review of the pull-in, C/N0 and ranking changes
+-----------------------------------------------
+
+The windowed FLL, the bit-edge search, the C/N0 estimator and the
+acquisition's ranking values were reviewed by a reviewer who had only the
+requirements and the changed loop-engine and acquisition documents, and
+who worked the cases below with small NumPy models of the stated
+arithmetic. None of these findings is fixed yet. Each is listed in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - P1
+     - Third-order PLL, 20-period integrations, 5 Hz/s Doppler ramp.
+       The edge search switches to one-period dumps, but ACC, which holds
+       the ramp per update, is not rescaled, so VEL gains 100 Hz/s and
+       the peak phase error is 132 degrees. Lock is lost and the
+       search restarts.
+     - high
+     - Rescale ACC by the ratio of integration lengths at every change,
+       or keep ACC per code period.
+     - Open. The verifier's model shows the related case: an aborted
+       search leaves a 20-period channel off the bit grid at 30 to
+       45 dB-Hz on a ramp.
+   * - P2
+     - 50 dB-Hz, 20 ms, tap shift 5. The noise power is the difference
+       of two terms near 59,000 LSB whose true value is about 15 LSB, and
+       the truncating CORDIC reads the envelope about 3 LSB high, so the
+       estimate reads 2 to 6 dB high (0.9 to 2.6 dB at 10 ms).
+     - high
+     - Guard bits and rounding in the envelope, or a moment estimator
+       without the CORDIC, and the accuracy table rerun at each length's
+       tap shift.
+     - Open.
+   * - P3
+     - 30 dB-Hz at 1 ms: bias -3.3 dB and spread 10.3 dB per window of
+       32, which the document states as not bounded.
+     - high
+     - Combine windows before the logarithm, or tie the window to the
+       integration length.
+     - Open.
+   * - P4
+     - The example tracking profile's code-lock threshold of 30 dB-Hz
+       with 1 ms and windows of 32 is reached by 21.6 % of noise-only
+       windows.
+     - medium
+     - Threshold of 32 dB-Hz or more, or windows of 128.
+     - Open. The testbench profiles already set their thresholds above
+       the noise-only reading.
+   * - P5
+     - In one-period search dumps with tap shift 5, the lock test's
+       power terms fall to a few LSB, so lock reduces to a sign test and
+       flickers at 40 dB-Hz for ``N`` of 10 and more.
+     - medium
+     - Reduce the tap shift on short dumps, or hold the lock filter
+       during them.
+     - Open.
+   * - P6
+     - Below about 32 dB-Hz the one-period lock ratio falls under the
+       threshold, so the search aborts and restarts and bit sync stalls.
+     - medium
+     - Decide lock on ``N``-period energy during the search.
+     - Open. The verifier's model sweep shows no C/N0 window closing at
+       30 dB-Hz from 4 ms up.
+   * - P7
+     - Sync can be declared in a dump whose computed lock is clear, and
+       the document's rules then give both ``align = 1`` and
+       ``align = 0``. Under ``align = 0`` with ``N = 4`` no bit ever
+       completes.
+     - medium
+     - State that the declaring dump always realigns.
+     - Open.
+   * - P8
+     - The pull-in bound rests on the carrier staying within 25 Hz after
+       the switch, which is not PLL lock, and bit sync after the switch
+       is neither measured nor bounded.
+     - medium
+     - Measure the lock flag after the switch and the time to bit sync,
+       and state both.
+     - Open.
+   * - P9
+     - The issue schedule selects PS's operands in cycle 26, but G leaves
+       the MAC at cycle 27 and is not in the bypass list.
+     - medium
+     - Swap PS and AID1, or add G to the bypass list.
+     - Open in the document. The RTL and the model agree bit for bit in
+       ``tb_loop``, so the RTL follows one of the readings.
+   * - P10
+     - With ``N > 1`` the window takes no search dump, so C/N0 stays 0
+       from a commit until sync plus a whole window (at least 640 ms at
+       20 ms and 32 updates), and windows of unaligned integrations read
+       about 23 dB-Hz for a strong signal.
+     - medium
+     - Feed the aligned search dumps into the window with their own
+       offset, and mark windows of unaligned integrations invalid.
+     - Open.
+   * - P11
+     - One invalid dump every 5 ms clears the FLL window each time, so
+       the FLL never acts and the PLL alone cannot pull in from 250 Hz.
+     - low
+     - Drop only the pair on a short path.
+     - Open.
+   * - P12
+     - ``fll_window = 1`` cancels the signal in a window that holds one
+       bit change.
+     - low
+     - Require ``fll_window`` of 2 or more.
+     - Open.
+   * - P13
+     - Lowering ``fll_window`` while a window is open leaves the equality
+       test unmet until the 5-bit count wraps.
+     - low
+     - End the window on ``J' >= M``.
+     - Open.
+   * - P14
+     - ``N = 3`` with ``Nb = 20`` reports sums over three data bits as
+       valid bits.
+     - low
+     - Clear bit-valid, or refuse such profiles.
+     - Open.
+   * - P15
+     - The ranking value's detection rate of 97.8 % was measured on the
+       trials it was chosen on, and the floating-point budget on another
+       seed gives the ranking value and the cell alone the same 96.9 %.
+     - high
+     - Estimate on fresh seeds with a paired test against the cell
+       alone, and keep cell values if the gain is not significant.
+     - Open. ``make acq`` result in the README.
+   * - P16
+     - The fixed-point trials gain 14 and lose 7 against the cell alone
+       (p = 0.19), so the gain that justifies two line banks and a new
+       peak meaning is not shown.
+     - medium
+     - As P15, on at least 4,000 held-out trials.
+     - Open.
+   * - P17
+     - The trial counts of the ranking table do not match the stated
+       1,000 trials for each of two seeds.
+     - low
+     - State which trials were counted.
+     - Open.
+   * - P18
+     - Hypotheses on either side of a segment boundary sit in different
+       lines and take zero as their missing neighbour, 1.76 dB worse
+       than the same offset inside a segment.
+     - low
+     - Overlap segments by one hypothesis, or carry the edge cells.
+     - Open.
