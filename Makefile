@@ -7,12 +7,12 @@
 # test    Builds and runs every bench in BENCHES through the build and run
 #         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time.
 #         build-<bench> and run-<bench> do one of them.
-# coverage  Line and branch coverage of rtl/ from the runs of the last
-#         make test, per unit and in total, with the exclusions of
-#         dv/coverage/exclusions.txt, and the cover points of
-#         dv/coverage/cover_points.txt. It fails below COVERAGE_MIN percent
-#         and runs make test first when the data is missing or older than
-#         the sources.
+# coverage  Line and branch coverage of rtl/ from a make test with
+#         coverage on, in its own build folder COVERAGE_BUILD, per unit and
+#         in total, with the exclusions of dv/coverage/exclusions.txt, and
+#         the cover points of dv/coverage/cover_points.txt. It fails below
+#         COVERAGE_MIN percent and runs that make test first when the data
+#         is missing or older than the sources.
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby, FORMAL_JOBS tasks at a time,
 #         and prints each task's result and run time. Every task has its own
@@ -78,11 +78,15 @@ BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_f
 
 FORMAL := $(wildcard formal/*.sby)
 FORMAL_JOBS ?= 2
+# FORMAL_OPEN=skip leaves out the tasks of formal/open_tasks.txt, each named
+# with its reason; by default they run and fail the target.
+FORMAL_OPEN ?= run
 
-# The benches are built with line, branch and cover-property coverage unless
-# COVERAGE=0. A bench built one way is not rebuilt the other way by itself,
-# so change it only on a clean build folder.
-COVERAGE ?= 1
+# With COVERAGE=1 the benches are built with line, branch and
+# cover-property coverage. A bench built one way is not rebuilt the other
+# way by itself, so make coverage builds in a folder of its own.
+COVERAGE ?= 0
+COVERAGE_BUILD ?= $(BUILD_DIR)/coverage-build
 COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 COVERAGE_MIN ?= 90
 
@@ -175,14 +179,16 @@ COVERAGE_SOURCES := Makefile $(shell find rtl dv -path dv/mutants -prune -o -pat
 coverage:
 	@stale=0; \
 	for bench in $(COVERAGE_BENCHES); do \
-	  result=$(abspath $(BUILD_DIR))/tests/$$bench/result; \
+	  result=$(abspath $(COVERAGE_BUILD))/tests/$$bench/result; \
 	  if [ ! -f $$result ] || [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
 	    stale=1; \
 	  fi; \
 	done; \
-	if [ $$stale -eq 1 ]; then $(MAKE) --no-print-directory test || true; fi
-	python3 dv/coverage/report.py --build $(abspath $(BUILD_DIR)) --benches $(COVERAGE_BENCHES) \
-	  --minimum $(COVERAGE_MIN) --out $(abspath $(BUILD_DIR))/coverage
+	if [ $$stale -eq 1 ]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 BUILD_DIR=$(abspath $(COVERAGE_BUILD)) || true; \
+	fi
+	python3 dv/coverage/report.py --build $(abspath $(COVERAGE_BUILD)) --benches $(COVERAGE_BENCHES) \
+	  --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage
 
 build-%:
 	@mkdir -p $(BUILD_DIR)/tests/$*
@@ -224,18 +230,32 @@ mutants:
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal; \
+	dir=$(abspath $(BUILD_DIR))/formal; \
+	for sby in $(FORMAL); do \
+	  name=$$(basename $$sby .sby); \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^$$/p' $$sby | sed -e '1d' -e '/^$$/d'); \
+	  run=""; \
+	  for task in $$tasks; do \
+	    reason=$$(sed -n "s/^$$name:$$task //p" formal/open_tasks.txt); \
+	    if [ "$(FORMAL_OPEN)" = skip ] && [ -n "$$reason" ]; then \
+	      echo "OPEN $$name:$$task not run: $$reason"; \
+	    else \
+	      run="$$run $$task"; \
+	    fi; \
+	  done; \
+	  ( start=$$(date +%s); \
+	    cd formal && $(SBY) -f -j $(FORMAL_JOBS) --prefix $$dir/$$name $$name.sby $$run \
+	      > $$dir/$$name.log 2>&1; \
+	    echo "$$? $$(( $$(date +%s) - start ))" > $$dir/$$name.status ) & \
+	done; \
+	wait; \
 	failed=0; \
 	for sby in $(FORMAL); do \
 	  name=$$(basename $$sby .sby); \
-	  log=$(abspath $(BUILD_DIR))/formal/$$name.log; \
-	  start=$$(date +%s); \
-	  if (cd formal && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(abspath $(BUILD_DIR))/formal/$$name \
-	      $$name.sby > $$log 2>&1); then \
-	    status=PASS; \
-	  else \
-	    status=FAIL; failed=$$((failed + 1)); \
-	  fi; \
-	  echo "$$status $$name ($$(( $$(date +%s) - start )) s, log $(BUILD_DIR)/formal/$$name.log)"; \
+	  log=$$dir/$$name.log; \
+	  read code secs < $$dir/$$name.status || { code=1; secs=0; }; \
+	  if [ "$$code" = 0 ]; then status=PASS; else status=FAIL; failed=$$((failed + 1)); fi; \
+	  echo "$$status $$name ($$secs s, log $(BUILD_DIR)/formal/$$name.log)"; \
 	  awk '/\] summary: Elapsed clock time/ { t = $$NF; gsub(/[()]/, "", t); n = $$3; \
 	      gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); secs[n] = t } \
 	    /\] DONE \(/ { n = $$3; gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); r = $$5; \

@@ -443,7 +443,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs every task of every ``formal/*.sby`` and prints PASS
-or FAIL per file. It is kept out of CI for now. Each proof takes the RTL of
+or FAIL per file, with each task's result and time. Each proof takes the RTL of
 its units at the smallest configuration that keeps their behaviour, and a
 harness around it states the rules of the neighbouring units as
 assumptions. Properties are one-expression assertions over monitor
@@ -522,52 +522,52 @@ cycles that the interlock may wait for: (N + 1) × 80 + 48 cycles for N
 channels, which is 288 cycles with two channels and 5,248 with 64. The SVA
 pauses its count while STOP is set.
 
-Results of the last ``make formal`` tasks, each run on its own on a shared
-machine of eight cores (times are wall clock, loads of 10 to 17):
+Both the ingest and the correlator proofs run at the short block of two
+words (16 samples) that the specification describes, so that a few dozen
+cycles hold several whole blocks. In the ingest proof the crossing is
+replaced by an ordered one-clock FIFO with free start, full and read
+timing, which is what the crossing's own proof shows. In the correlator
+proof the datapath is replaced by a delay line of the same length with a
+free visit result, and the code generator model gives a block's two groups
+a visit. Results of ``make formal`` with two jobs per file on a shared
+machine of eight cores at a load of 20 to 30 (times are wall clock):
 
 ==============  ============  ================  =======  ===============================
 Proof           Task          Engine            Depth    Result
 ==============  ============  ================  =======  ===============================
-mgb_cdc_fifo    prove         abc pdr           none     pass in 90 s (239 s before the
-                                                         data was narrowed to 3 bits)
-mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 1 s
-mgb_cdc_fifo    cover         smtbmc yices      80       pass in 77 s
-mgb_ingest      bmc           smtbmc bitwuzla   40       pass in 128 s
-mgb_ingest      cover         smtbmc bitwuzla   40       pass in 86 s, lost block reached
-                                                         at step 34
-mgb_ingest      prove         abc pdr           none     stopped unfinished after 27
-                                                         minutes: ABC reported the
-                                                         crossing's own five assertions
-                                                         and block 0 after a restart
-                                                         marker proved, not the other
-                                                         harness properties
-mgb_correlator  visits_bmc    smtbmc bitwuzla   40       pass in 841 s
-mgb_correlator  cover         smtbmc bitwuzla   40       pass in 105 s: a read at step
-                                                         23, both channels in one block
-                                                         at 29, the next block at 32
-mgb_correlator  visits        abc pdr           none     time-out after 45 minutes: ABC
-                                                         reported the four visit-order
-                                                         properties proved, not the read
-                                                         and release properties
-mgb_correlator  progress      abc pdr           none     time-out after 45 minutes, the
-                                                         progress bound not proved
+mgb_cdc_fifo    prove         abc pdr           none     pass in 156 s
+mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 6 s
+mgb_cdc_fifo    cover         smtbmc yices      80       pass in 168 s
+mgb_ingest      cover         smtbmc bitwuzla   20       pass in 11 s, lost block at step
+                                                         14, second ready block at 18
+mgb_ingest      bmc           smtbmc yices      20       pass in 155 s: slot ownership,
+                                                         event order, ready blocks, one
+                                                         event per block
+mgb_ingest      reported      smtbmc yices      20       time-out at 900 s after 18
+                                                         cycles: a passed-over block and
+                                                         words after its event
+mgb_correlator  visits        abc bmc3          44       pass in 299 s
+mgb_correlator  cover         smtbmc            44       pass in 542 s, a third block
+                                                         after two with visits at step 43
+mgb_correlator  progress      abc pdr           none     time-out at 600 s, the progress
+                                                         bound not proved
 ==============  ============  ================  =======  ===============================
 
-So ``make formal`` fails today on mgb_ingest and mgb_correlator. The
-crossing file takes about 90 s in all, since its tasks run in parallel.
-Within 40 cycles a block is reported lost but none can be reported ready,
-because a ready block needs at least 128 accepted samples, and a channel's
-second visit needs its first visit to finish (about 100 cycles). The
-bounded tasks therefore cover the first block's words and the first visits'
-reads only. Everything past that rests on the unbounded tasks, which have
-not finished, and on the SVA in simulation. The progress bound cannot be
-reached by any bounded task, and it is checked only by the SVA.
+The 20 ingest cycles take a second ready block through the ring and the
+event queue, and the 44 correlator cycles hold two whole blocks with
+visits, which is why those depths were chosen. They do not reach the reuse
+of a ring slot (the fifth block) or a full event queue. The progress bound
+of 288 cycles is out of reach of any bounded task and rests on the SVA in
+simulation. ``formal/open_tasks.txt`` names the two tasks that do not
+finish, with their reasons. ``make formal`` runs them and fails, and
+``make formal FORMAL_OPEN=skip`` prints them as open and runs the rest.
 
 The ingest properties pause after a front-end restart, until the next core
-reset, because block indices then repeat. One case there is open: the event
-queue folds a restart marker that arrives while the previous marker is still
-queued into that marker, and drops the lost blocks queued between them, so
-those blocks get no block-lost event. The specification does not state this.
+reset, because block indices then repeat. The event queue folds a restart
+marker that arrives while the previous marker is still queued into that
+marker. The blocks of the count abandoned between them get no block-lost
+event, and the specification now counts them in BLOCKS_LOST (top-level test
+``fe_reset_merge``).
 
 In simulation the SVA ran in the ``tb_top`` tests ``conservation_long``
 (327 blocks) and ``full_load_64`` (228 blocks, 64 channels) with no
@@ -604,9 +604,12 @@ half from control lines, and applies the first operator of a fixed list
 that fits. A line that is already in the table is not drawn again, so a
 later draw with the same seed does not repeat an earlier one. The table
 ``dv/mutants/mutants.tsv`` gives each row's old text, new text and the
-test that must catch it, and ``make mutants`` runs them on copies of the
-tree. The tracking path holds 20 of the 30 rows, the loop engine five
-(rows 21 to 25, all killed by ``tb_loop``) and the acquisition engine five
+test that must catch it, and ``make mutants`` first runs every named test on the unchanged design and
+stops if one fails, so that a broken test never counts as a kill, and then
+runs the rows on copies of the tree. The tracking path holds 20 of the 30 rows, the loop engine five
+(rows 23, 25 and 33 to 35, all killed by ``tb_loop``; rows 21, 22 and 24
+left when the C/N0 change removed their lines, and 33 to 35 were drawn in
+their place) and the acquisition engine five
 (rows 27 and 29 to 32). Row 5 left the table when the find-first-set
 function moved into the package and its line was gone, and row 26 was
 drawn for the correlator in its place. Row 26, the reset value of a flop

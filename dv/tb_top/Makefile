@@ -20,7 +20,9 @@ test: build run
 
 # The test sequences are inlined into one very large generated file, which
 # takes over ten minutes at -O2 and can exhaust memory. Files over 4 MB are
-# compiled at -O0 with the generated precompiled header, the rest at -O2.
+# compiled at -O0 with the generated precompiled header, the rest at -O2,
+# except the run-once setup code of the Slow files, which is compiled at -O0
+# because at -Os its coverage tables took over six minutes.
 # Verilator's gate optimization is off because it took about seven of the
 # seven and a half minutes of verilation on this bench, and the tests run as
 # fast without it.
@@ -39,7 +41,7 @@ build:
 	cd $(OBJ) && for f in $$(find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +4M); do \
 	  $(OBJCACHE) c++ $(BIG_FLAGS) -c $$(basename $$f) -o $$(basename $${f%.cpp}).o || exit 1; \
 	done
-	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j 4
+	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j 4 OPT_SLOW=-O0
 
 run:
 	SEED=$(SEED) TESTS="$(TESTS)" COVERAGE_DIR="$(COVERAGE_DIR)" bash $(ROOT)/dv/tb_top/run_tests.sh $(OBJ)/Vtb_top $(BUILD_DIR)/logs $(JOBS) \
