@@ -226,11 +226,15 @@ in `doc/test_plan.rst`.
   error of 5.5 dB (it was 3 dB), the single-window bound of a window of
   32 updates. That loosens every test that uses it.
 - `make acq` was run once on the ranking stage with the loop engine as it
-  was before its changes. Its `acq_handover` runs on seeds 1, 3 and 4
-  failed in tracking on the old C/N0 estimate, and the whole target has
-  not been run since the merge. The absent satellite's limit in
-  `acq_handover` (6 times the noise floor) was set for cell values and can
-  hardly fail with ranking values, which read 3.1 to 3.7.
+  was before its changes, and the whole target has not been run since the
+  merge. On the merged design `acq_handover` was run on seeds 1 to 5 (the
+  runs that `make acq` makes): every satellite was found within one lag
+  and one bin, and the absent satellite's largest value was 3.1 to 3.7
+  times the noise floor. Seeds 1, 2, 3 and 5 pass. Seed 4 fails in
+  tracking: channel 11 reports 41.38 dB-Hz for a 45 dB-Hz signal, past the
+  test's 3 dB, which is the loop engine's C/N0 estimate after one window.
+  The absent satellite's limit (6 times the noise floor) was set for cell
+  values and can hardly fail with ranking values.
 - The ranking stage adds two 2,048 × 32 RAM macros and has not been
   synthesized. In a segment search, hypotheses on either side of a
   segment boundary are ranked without their lag neighbour (P18).
