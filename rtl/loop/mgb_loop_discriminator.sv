@@ -299,6 +299,11 @@ module mgb_loop_discriminator
   ) >= -(64'sd1 <<< 22) && $signed(
       dot_q >>> norm_shift_q
   ) < (64'sd1 <<< 22));
+  // Only the four vectoring steps issue to the CORDIC
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cordic_out_valid |-> cordic_tag inside {8'(StepCordicEarly), 8'(StepCordicLate),
+                                                           8'(StepCordicPrompt),
+                                                           8'(StepCordicFrequency)});
 `endif
 
 endmodule

@@ -249,6 +249,9 @@ module mgb_loop_power
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepDifference + MacLatency |->
                    power_q >= 0 && power_q < (64'sd1 <<< 31));
+  // The offset is taken once a run, at the average step
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(run_i && step_i == StepAverage) |=> $stable(offset_q));
 `endif
 
 endmodule
