@@ -284,3 +284,10 @@ in `doc/test_plan.rst`.
 - The top-level bench's large generated file takes about 12 minutes and
   up to 17 GB to compile with coverage on (`make coverage`), because the
   test sequences are inlined into one function.
+- `.ci/run` took 38.7 minutes on a clean clone on an 8-core machine,
+  against the half hour aimed at. `make lint test elab` took 21.4 minutes
+  against its ten-minute aim, most of it the top-level bench's build
+  (about ten minutes for its one large generated file) and run, and the
+  proofs ran beside it. `make mutants` took 17.3 minutes, because a
+  top-level mutant that moves code between the generated files compiles
+  the large file again.
