@@ -539,7 +539,7 @@ module mgb_acq
     record.beat1 = 64'(block);
     record.beat2 = 64'(event_code);
     record.beat3 = detail;
-    return record;
+    acq_event = record;
   endfunction
 
   always_comb begin

@@ -364,13 +364,16 @@ module mgb_acq_capture
   function automatic logic [SampleCodeWidth-1:0] requantize(
       input boxcar_t value, input logic [RequantShiftWidth-1:0] shift);
     boxcar_t scaled;
+    logic [SampleCodeWidth-1:0] result;
     scaled = value >>> (shift + 1'b1);
     if (scaled > CodeMax) begin
-      return SampleCodeWidth'(CodeMax);
+      result = SampleCodeWidth'(CodeMax);
     end else if (scaled < CodeMin) begin
-      return SampleCodeWidth'(CodeMin);
+      result = SampleCodeWidth'(CodeMin);
+    end else begin
+      result = scaled[SampleCodeWidth-1:0];
     end
-    return scaled[SampleCodeWidth-1:0];
+    requantize = result;
   endfunction
 
   logic point_valid_q;

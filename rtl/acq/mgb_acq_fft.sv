@@ -29,12 +29,15 @@ module mgb_acq_fft
   localparam int unsigned Latency = (FftPoints - 1) + FftStages + Pairs * TwiddleLatency;
 
   function automatic int unsigned line_points(input int unsigned span);
+    int unsigned points;
     if (span == 1024) begin
-      return 4;
+      points = 4;
     end else if (span >= 256) begin
-      return 2;
+      points = 2;
+    end else begin
+      points = 1;
     end
-    return 1;
+    line_points = points;
   endfunction
 
   logic valid[Steps+1];

@@ -37,14 +37,17 @@ module mgb_acq_fft_butterfly
   function automatic fft_data_t round_stage(input wide_t value, input logic shift,
                                             output logic clipped);
     wide_t scaled;
+    fft_data_t result;
     scaled  = shift ? ((value + wide_t'(1)) >>> 1) : value;
     clipped = (scaled > wide_t'(32767)) || (scaled < -wide_t'(32768));
     if (scaled > wide_t'(32767)) begin
-      return fft_data_t'(32767);
+      result = fft_data_t'(32767);
     end else if (scaled < -wide_t'(32768)) begin
-      return fft_data_t'(-32768);
+      result = fft_data_t'(-32768);
+    end else begin
+      result = scaled[FftDataWidth-1:0];
     end
-    return scaled[FftDataWidth-1:0];
+    round_stage = result;
   endfunction
 
   // Positions come from the stage's counter, not from the last marker.

@@ -40,15 +40,18 @@ module mgb_acq_fft_twiddle
   function automatic fft_data_t round_product(input sum_t value, output logic clipped);
     rounded_t scaled;
     sum_t biased;
+    fft_data_t result;
     biased  = value + Half;
     scaled  = rounded_t'(biased >>> TwiddleFraction);
     clipped = (scaled > Largest) || (scaled < Smallest);
     if (scaled > Largest) begin
-      return fft_data_t'(32767);
+      result = fft_data_t'(32767);
     end else if (scaled < Smallest) begin
-      return fft_data_t'(-32768);
+      result = fft_data_t'(-32768);
+    end else begin
+      result = scaled[FftDataWidth-1:0];
     end
-    return scaled[FftDataWidth-1:0];
+    round_product = result;
   endfunction
 
   // Frame position

@@ -58,7 +58,7 @@ module mgb_acq_peaks
         (hypothesis_step == LagWidth'(-2));
     lag_near = segmented ? hypothesis_near : lag_near;
     bin_near = (bin_step == '0) || (bin_step == BinWidth'(1)) || (bin_step == '1);
-    return lag_near && bin_near;
+    neighbour = lag_near && bin_near;
   endfunction
 
   // List update

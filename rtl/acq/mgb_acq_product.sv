@@ -155,11 +155,11 @@ module mgb_acq_product
     split_product_t product;
     product.high = point * $signed(code[FftDataWidth-1:LowWidth]);
     product.low  = point * $signed({1'b0, code[LowWidth-1:0]});
-    return product;
+    multiply = product;
   endfunction
 
   function automatic product_t join_product(input split_product_t product);
-    return (product_t'(product.high) <<< LowWidth) + product_t'(product.low);
+    join_product = (product_t'(product.high) <<< LowWidth) + product_t'(product.low);
   endfunction
 
   logic s3_valid_q;
@@ -255,15 +255,18 @@ module mgb_acq_product
   function automatic fft_data_t round_product(input sum_t value, output logic clipped);
     rounded_t scaled;
     sum_t biased;
+    fft_data_t result;
     biased  = value + Half;
     scaled  = rounded_t'(biased >>> ProductShift);
     clipped = (scaled > Largest) || (scaled < Smallest);
     if (scaled > Largest) begin
-      return fft_data_t'(32767);
+      result = fft_data_t'(32767);
     end else if (scaled < Smallest) begin
-      return fft_data_t'(-32768);
+      result = fft_data_t'(-32768);
+    end else begin
+      result = scaled[FftDataWidth-1:0];
     end
-    return scaled[FftDataWidth-1:0];
+    round_product = result;
   endfunction
 
   fft_data_t rounded_i;

@@ -78,19 +78,19 @@ module mgb_acq_replica
   // than the D = 20 level and its spectrum still fits the replica mask.
   function automatic logic [GainWidth-1:0] replica_gain(
       input logic [DecimationWidth-1:0] decimation);
+    logic [GainWidth-1:0] gain;
     if (decimation <= DecimationWidth'(GainLimit >> 4)) begin
-      return GainWidth'(4);
+      gain = GainWidth'(4);
+    end else if (decimation <= DecimationWidth'(GainLimit >> 3)) begin
+      gain = GainWidth'(3);
+    end else if (decimation <= DecimationWidth'(GainLimit >> 2)) begin
+      gain = GainWidth'(2);
+    end else if (decimation <= DecimationWidth'(GainLimit >> 1)) begin
+      gain = GainWidth'(1);
+    end else begin
+      gain = '0;
     end
-    if (decimation <= DecimationWidth'(GainLimit >> 3)) begin
-      return GainWidth'(3);
-    end
-    if (decimation <= DecimationWidth'(GainLimit >> 2)) begin
-      return GainWidth'(2);
-    end
-    if (decimation <= DecimationWidth'(GainLimit >> 1)) begin
-      return GainWidth'(1);
-    end
-    return '0;
+    replica_gain = gain;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,12 +158,12 @@ module mgb_acq_replica
     for (int b = 0; b < LfsrWidth; b++) begin
       mask[b] = (b < 32'(length));
     end
-    return mask;
+    length_mask = mask;
   endfunction
 
   function automatic logic [ChipWidth-WordBitWidth-1:0] last_word(
       input logic [ChipWidth-1:0] length);
-    return (ChipWidth - WordBitWidth)'((length - 1'b1) >> WordBitWidth);
+    last_word = (ChipWidth - WordBitWidth)'((length - 1'b1) >> WordBitWidth);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,10 +266,13 @@ module mgb_acq_replica
 
   function automatic logic lfsr_out(input logic [LfsrWidth-1:0] state,
                                     input logic [LfsrLengthWidth-1:0] length);
+    logic chip;
     if (length == '0) begin
-      return 1'b0;
+      chip = 1'b0;
+    end else begin
+      chip = state[5'(length-1'b1)];
     end
-    return state[5'(length-1'b1)];
+    lfsr_out = chip;
   endfunction
 
   logic next_chip;
