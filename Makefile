@@ -325,9 +325,11 @@ ACQ_SEED ?= 101
 acq-model:
 	python3 dv/acq/acq_study.py --trials $(ACQ_TRIALS) --seed $(ACQ_SEED) --shift $(ACQ_SHIFT)
 
+ACQ_VARIANTS ?= cell,previous_bin,lag_half,lag_pair,both_bins_half,both_bins_full,coherent_or_single
+
 acq-peaks:
 	python3 dv/acq/peak_study.py --trials $(ACQ_TRIALS) --seed $(ACQ_SEED) --seeds $(ACQ_SEEDS) \
-	  --shift $(ACQ_SHIFT) --jobs $(ACQ_JOBS)
+	  --shift $(ACQ_SHIFT) --jobs $(ACQ_JOBS) --variants $(ACQ_VARIANTS)
 
 acq-budget:
 	python3 dv/acq/acq_study.py --budget --trials $(ACQ_TRIALS) --seed $(ACQ_SEED) --jobs $(ACQ_JOBS)

@@ -510,12 +510,11 @@ Offset   Name                Type  Fields
 0x0B64   RESULT_INFO         RO    [2:0] peak count, [8] overflow, [16] the code was
                                    finished by the last search
 0x0B68   RESULT_NOISE        RO    noise floor ``floor(T / N)``, the mean
-                                   ranking value of the code's search
-0x0B70   RESULT_PEAKp_VALUE  RO    ranking value of peak ``p`` (0 to 3)
+                                   cell value of the code's search
+0x0B70   RESULT_PEAKp_VALUE  RO    cell value of peak ``p`` (0 to 3)
          (0x0B70 + 8p)
-0x0B74   RESULT_PEAKp_CELL   RO    [15:0] reported lag of peak ``p`` (its
-                                   hypothesis ``h`` in a segment search),
-                                   [21:16] its reported bin
+0x0B74   RESULT_PEAKp_CELL   RO    [15:0] lag of peak ``p`` (its hypothesis
+                                   ``h`` in a segment search), [21:16] its bin
          (0x0B74 + 8p)
 =======  ==================  ====  ===================================================
 
@@ -525,8 +524,8 @@ table and the settings are reset to zero. A search uses code table entries
 0 to codes - 1 in order, and code ``c`` has its result at RESULT_SELECT
 ``c``. Results stay until the same code is searched again, and
 RESULT_INFO[16] tells whether they belong to the last search. Peak fields
-above the peak count read as zero. Ranking values, reported lags and bins
-and the noise floor are defined in the acquisition document.
+above the peak count read as zero. Cell values, lags, bins and the noise
+floor are defined in the acquisition document.
 
 A START with SEGMENT set runs a segment search of code table entry 0 over
 ``G`` segments from ``Q`` with rate ``R``, and gives one result, that of
@@ -787,9 +786,9 @@ Code  Event                  Block and detail
 12    acquisition result     snapshot start block ``B``; detail [4:0] code,
                              [10:8] peak count, [16] overflow, [63:32] noise
                              floor; beats 4 to 7 hold peaks 0 to 3 as [31:0]
-                             ranking value, [47:32] reported lag
-                             (hypothesis in a segment search), [53:48]
-                             reported bin (zero above the peak count)
+                             cell value, [47:32] lag (hypothesis in a
+                             segment search), [53:48] bin (zero above the
+                             peak count)
 13    search ended           ``B``; detail [5:0] codes finished, [8] aborted;
                              beat 4 the SEARCH_CYCLES value
 14    capture aborted        block of the word that ended it; detail the index

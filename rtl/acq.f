@@ -15,7 +15,6 @@ rtl/acq/mgb_acq_mixer.sv
 rtl/acq/mgb_acq_replica.sv
 rtl/acq/mgb_acq_product.sv
 rtl/acq/mgb_acq_sums.sv
-rtl/acq/mgb_acq_rank.sv
 rtl/acq/mgb_acq_peaks.sv
 rtl/acq/mgb_acq_seq.sv
 rtl/acq/mgb_acq_dump.sv

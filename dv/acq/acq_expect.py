@@ -155,6 +155,7 @@ def search_segments(settings, codes, code_i, code_q):
     overflow = bool(signal_probe["overflow"].any())
     tracker = model.PeakTracker(wrap=0)
     padding = np.zeros(model.POINTS - model.SEGMENT_POINTS, dtype=np.int64)
+    lags = np.arange(model.SEGMENT_LAGS)
     for segment in range(segments):
         c_re, c_im = [], []
         for block in range(model.BLOCKS):
@@ -175,10 +176,8 @@ def search_segments(settings, codes, code_i, code_q):
         z_re, z_im = model.fft_inverse(p_re, p_im, model.INVERSE_SCHEDULE, inverse_probe)
         overflow |= bool(inverse_probe["overflow"].any())
         grid = model.magnitude_fixed(z_re, z_im).sum(axis=1)[:, :model.SEGMENT_LAGS]
-        values, reported, order = model.rank_lines(grid, wrap=False)
         for b in range(grid.shape[0]):
-            tracker.push_line(values[b], model.SEGMENT_LAGS * segment + model.SEGMENT_POINTS - order,
-                              reported[b])
+            tracker.push_line(grid[b], model.SEGMENT_LAGS * segment + model.SEGMENT_POINTS - lags, b)
 
     # The model's own segment chain is written for the standard decimation and
     # rate arithmetic. Where it applies, it must agree with the chain above.

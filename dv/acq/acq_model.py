@@ -32,7 +32,6 @@ REPLICA_SCHEDULE = 0b00001111111
 INVERSE_SCHEDULE = 0b00000111111
 PRODUCT_SHIFT = 14
 MAGNITUDE_SHIFT = 2
-RANK_SHIFT = 2
 
 # GPS C/A G2 phase taps per PRN 1..32, from the code phase assignments table of the GPS
 # interface specification (Navstar GPS Space Segment/Navigation User Interfaces)
@@ -414,6 +413,7 @@ def search_segments_fixed(code_i, code_q, code, shift, frequency_words, start_ph
     m_re, m_im = mix_fixed(snap_i, snap_q, frequency_words)
     x_re, x_im = fft_forward(m_re, m_im, SIGNAL_SCHEDULE)
     tracker = PeakTracker(wrap=0)
+    lags = np.arange(SEGMENT_LAGS)
     for segment in range(segments):
         spectra = []
         for block in range(BLOCKS):
@@ -426,48 +426,17 @@ def search_segments_fixed(code_i, code_q, code, shift, frequency_words, start_ph
         p_re, p_im = product_fixed(x_re, x_im, c_re, c_im)
         z_re, z_im = fft_inverse(p_re, p_im, INVERSE_SCHEDULE)
         grid = magnitude_fixed(z_re, z_im).sum(axis=1)[:, :SEGMENT_LAGS]
-        values, bins, order = rank_lines(grid, wrap=False)
         for b in range(grid.shape[0]):
-            tracker.push_line(values[b], SEGMENT_LAGS * segment + SEGMENT_POINTS - order, bins[b])
+            tracker.push_line(grid[b], SEGMENT_LAGS * segment + SEGMENT_POINTS - lags, b)
     return tracker
 
 
-def rank_lines(grid, wrap=True):
-    """Ranking values of one code's lines (bins x positions) in the tracker's order.
-
-    w = v + max(left, right) / 2 along the line, with the line wrapping in a standard
-    search and the missing neighbour zero at the ends of a segment line. The ranking value
-    is (w + w of the bin before) / 4, reported at the bin with the larger w (the later one
-    on a tie). Position 0 goes last. Returns values, reported bins and positions.
-    """
-    v = np.asarray(grid)
-    exact = v.dtype.kind in "iu"
-    left = np.roll(v, 1, axis=1)
-    right = np.roll(v, -1, axis=1)
-    if not wrap:
-        left[:, 0] = 0
-        right[:, -1] = 0
-    larger = np.maximum(left, right)
-    w = v + (larger >> 1 if exact else larger / 2)
-    previous = np.zeros_like(w)
-    previous[1:] = w[:-1]
-    values = (w + previous) >> RANK_SHIFT if exact else (w + previous) / (1 << RANK_SHIFT)
-    bins = np.arange(v.shape[0])[:, None] - (previous > w).astype(np.int64)
-    order = np.concatenate([np.arange(1, v.shape[1]), [0]])
-    return values[:, order], bins[:, order], order
-
-
-def track_peaks(grid, wrap=POINTS, rank=True):
-    """The tracker over one code's grid, on ranking values unless rank is False."""
+def track_peaks(grid, wrap=POINTS):
+    """The tracker over one code's grid of cells, lines in bin order, lags 0 to 2,047."""
     tracker = PeakTracker(wrap)
-    if not rank:
-        cells = np.arange(grid.shape[1])
-        for b in range(grid.shape[0]):
-            tracker.push_line(grid[b], cells, b)
-        return tracker
-    values, bins, order = rank_lines(grid, wrap=bool(wrap))
+    cells = np.arange(grid.shape[1])
     for b in range(grid.shape[0]):
-        tracker.push_line(values[b], order, bins[b])
+        tracker.push_line(grid[b], cells, b)
     return tracker
 
 

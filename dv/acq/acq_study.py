@@ -128,7 +128,7 @@ def model_checks(seed):
     grid[3, 0] = 460
     grid[4, 500] = 300
     grid[4, 501] = 300
-    fast = model.track_peaks(grid, rank=False)
+    fast = model.track_peaks(grid)
     slow = model.PeakTracker()
     for b in range(grid.shape[0]):
         for cell in range(model.POINTS):
@@ -139,25 +139,6 @@ def model_checks(seed):
     if ([e[1:] for e in fast.entries[:3]] != [(100, 2), (0, 3), (500, 4)] or 400 in values
             or 450 in values or values.count(300) != 1):
         failures.append(f"peak tracker neighbour rule: {fast.entries}")
-
-    # Ranking values against a cell-by-cell loop, in both line kinds
-    for wrap, length in ((True, model.POINTS), (False, model.SEGMENT_LAGS)):
-        grid = rng.integers(0, 1 << 31, size=(3, length))
-        values, bins, order = model.rank_lines(grid, wrap)
-        weights = np.zeros((3, length), dtype=np.int64)
-        for b in range(3):
-            for t in range(length):
-                left = grid[b, t - 1] if t > 0 or wrap else 0
-                right = grid[b, (t + 1) % length] if t < length - 1 or wrap else 0
-                weights[b, t] = grid[b, t] + max(left, right) // 2
-        for b in range(3):
-            for k, t in enumerate(list(range(1, length)) + [0]):
-                before = weights[b - 1, t] if b > 0 else 0
-                expected = ((weights[b, t] + before) // 4, b - 1 if before > weights[b, t] else b, t)
-                if (values[b, k], bins[b, k], order[k]) != expected:
-                    failures.append(f"ranking value at bin {b} position {t}: "
-                                    f"{(values[b, k], bins[b, k], order[k])} against {expected}")
-                    break
 
     # Segment search geometry at 45 dB-Hz. A C/A period is 2,048 points, so hypotheses that
     # differ by 2,048 are the same code phase.
@@ -205,8 +186,7 @@ def budget_trial(arguments):
         code_i, code_q = model.front_end(noise, prn, cn0, case_doppler, case_phase, carrier, data)
         grid = model.search_float(code_i, code_q, code, frequencies)
         lag, bin_index = model.true_cell(case_phase, case_doppler)
-        hits.append(tuple(detected(model.track_peaks(grid, rank=rank), lag, bin_index)
-                          for rank in (False, True)))
+        hits.append(detected(model.track_peaks(grid), lag, bin_index))
     return hits
 
 
@@ -216,47 +196,77 @@ def budget(count, seed, cn0, jobs):
     with multiprocessing.Pool(jobs) as pool:
         rows = pool.map(budget_trial, [(seed, t, cn0) for t in range(count)], chunksize=5)
     print(f"loss budget, floating point: {count} trials at {cn0:.1f} dB-Hz, seed {seed}; "
-          "detection with the cell alone and with the ranking value")
+          "detection rate")
     for index, name in enumerate(BUDGET_CASES):
-        line = []
-        for column in range(2):
-            rate = np.mean([r[index][column] for r in rows])
-            line.append(f"{100.0 * rate:5.1f} % (se {100.0 * np.sqrt(rate * (1.0 - rate) / count):.1f} %)")
-        print(f"  {name:26s} cell {line[0]}, ranking {line[1]}")
+        rate = np.mean([r[index] for r in rows])
+        print(f"  {name:26s} {100.0 * rate:5.1f} % (se {100.0 * np.sqrt(rate * (1.0 - rate) / count):.1f} %)")
+
+
+# Exceedance levels of the noise-only cells, in multiples of the floor
+NOISE_LEVELS = (2.0, 3.0, 4.0, 4.5, 5.0, 5.5)
+# False-alarm probability per standard search that sets the absent-satellite
+# limit of the handover test
+FALSE_ALARM = 0.01
+
+
+def gamma4_tail(x):
+    """P(X > x) for X ~ Gamma(4, 1/4), the ratio of a noise cell to its mean."""
+    y = 4.0 * x
+    return float(np.exp(-y) * (1.0 + y + y * y / 2.0 + y**3 / 6.0))
 
 
 def noise_trial(arguments):
-    """One noise-only standard search of one code: cell and ranking statistics."""
+    """One noise-only standard search of one code: the tracked values over the floor."""
     seed, trial, shift = arguments
     _, words = model.standard_bins()
     rng = np.random.default_rng([seed, trial])
     code_i, code_q = model.front_end(rng, 1, -200.0, 0.0, 0.0, data=False)
     prn = trial % 32 + 1
     grid, _ = model.search_fixed(code_i, code_q, model.ca_code(prn), shift, words)
-    ranked = model.track_peaks(grid)
-    cells = model.track_peaks(grid, rank=False)
-    values, _, _ = model.rank_lines(grid)
-    return dict(prn=prn, mean_ratio=values[1:].mean() / grid.mean(),
-                ranking_top=ranked.entries[0][0] / ranked.noise_floor(), ranking_lag=int(ranked.entries[0][1]),
-                cell_top=cells.entries[0][0] / cells.noise_floor(), cell_lag=int(cells.entries[0][1]))
+    tracker = model.track_peaks(grid)
+    floor = tracker.noise_floor()
+    ratio = grid / floor
+    # mean of each lag over the bins, for the structured-error check
+    return dict(prn=prn, cells=grid.size, top=tracker.entries[0][0] / floor,
+                lag=int(tracker.entries[0][1]),
+                above=[int(np.sum(ratio > level)) for level in NOISE_LEVELS],
+                lag_means=grid.mean(axis=0) / floor)
 
 
 def noise(count, seed, shift, jobs):
-    """Prints noise-only statistics: means, largest value over the floor, and its lag."""
+    """Prints noise-only statistics: the exceedance of the cells against Gamma(4, 1/4), the
+    largest value over the floor and its lag, and the absent-satellite limit."""
     import multiprocessing
     with multiprocessing.Pool(jobs) as pool:
         rows = pool.map(noise_trial, [(seed, t, shift) for t in range(count)], chunksize=2)
+    cells = rows[0]["cells"]
+    total = cells * count
     print(f"noise-only standard searches: {count} (codes 1 to 32 in turn), seed {seed}, "
-          f"requantization shift {shift}")
-    ratio = np.array([r["mean_ratio"] for r in rows])
-    print(f"  mean ranking value over mean cell value, bins 1 on: {ratio.mean():.3f}")
-    for kind in ("cell", "ranking"):
-        top = np.array([r[f"{kind}_top"] for r in rows])
-        lags = np.array([r[f"{kind}_lag"] for r in rows])
-        near = int(np.sum(np.minimum(lags, model.POINTS - lags) <= 3))
-        print(f"  largest {kind} value over its floor: mean {top.mean():.2f}, sd {top.std():.2f}, "
-              f"largest {top.max():.2f}; lag within 3 of lag 0 in {near} of {count} "
-              f"(chance {7 * count / model.POINTS:.2f})")
+          f"requantization shift {shift}, {cells} cells each")
+    print("  cells above a multiple of their search's floor, against Gamma(4, 1/4):")
+    for k, level in enumerate(NOISE_LEVELS):
+        seen = sum(r["above"][k] for r in rows)
+        expected = total * gamma4_tail(level)
+        print(f"    {level:3.1f}: {seen} of {total}, expected {expected:.1f} "
+              f"(sd {np.sqrt(expected):.1f})")
+    top = np.array([r["top"] for r in rows])
+    lags = np.array([r["lag"] for r in rows])
+    near = int(np.sum(np.minimum(lags, model.POINTS - lags) <= 3))
+    print(f"  largest value over its floor: mean {top.mean():.2f}, sd {top.std():.2f}, "
+          f"largest {top.max():.2f}; lag within 3 of lag 0 in {near} of {count} "
+          f"(chance {7 * count / model.POINTS:.2f})")
+    lag_means = np.mean([r["lag_means"] for r in rows], axis=0)
+    spread = lag_means[GUARD_CELLS + 1:model.POINTS - GUARD_CELLS].std()
+    print("  mean over the searches and bins at lags 0 to 3, over the floor: " +
+          ", ".join(f"{v:.3f}" for v in lag_means[:GUARD_CELLS + 1]) +
+          f" (other lags: sd {spread:.3f})")
+    # smallest limit on a 0.1 grid whose union bound over the cells of a search is within
+    # the false-alarm probability
+    limit = 1.0
+    while cells * gamma4_tail(limit) > FALSE_ALARM:
+        limit = round(limit + 0.1, 1)
+    print(f"  absent-satellite limit: {limit:.1f} x floor, false alarm at most "
+          f"{cells * gamma4_tail(limit):.4f} per search ({cells} cells, bound {FALSE_ALARM})")
 
 
 def loss_figure(rows, resamples=2000, seed=7, fixed="d_fixed", floating="d_float"):

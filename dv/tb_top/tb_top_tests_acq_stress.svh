@@ -775,7 +775,7 @@ function automatic int stress_limit(int n, real p, real alpha);
 endfunction
 
 // Noise alone on all 32 C/A codes. Each code's first peak, its largest
-// ranking value, must fall on a lag drawn uniformly from 0 to 2,047: a
+// cell, must fall on a lag drawn uniformly from 0 to 2,047: a
 // chi-square over equal lag bins (false-alarm rate 0.1 %) and the count of
 // first peaks at lags 0 to 3
 // against a binomial tail of 0.5 %. With several snapshots each code's own

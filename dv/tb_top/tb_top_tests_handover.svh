@@ -15,9 +15,11 @@ localparam int HandoverMemBase = 40;
 localparam int HandoverSegments = 2;
 localparam int HandoverBins = 3;
 
-// A noise cell is the sum of four squared magnitudes, so cell / floor follows
-// Gamma(4, 1/4) and P(cell > 6 floor) = e^-24 (1 + 24 + 24^2/2 + 24^3/6), about
-// 1e-7 per cell or 1 % over the 83,968 cells of a 41-bin search.
+// The absent PRN's limit is a false-alarm bound. A noise cell is the sum of
+// four squared magnitudes, so cell / floor follows Gamma(4, 1/4), which
+// make acq-noise checks on the fixed-point chain. One cell passes 6 floors
+// with probability e^-24 (1 + 24 + 24^2/2 + 24^3/6) = 9.9e-8, and by the
+// union bound any of the 83,968 cells of a 41-bin search with at most 0.83 %.
 localparam real HandoverPeakThreshold = 6.0;
 
 // Lock bounds of the test plan's hardware-loop tests (0.1 cycle, 0.15 chip,

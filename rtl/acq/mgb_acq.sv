@@ -467,9 +467,6 @@ module mgb_acq
   mgb_acq_cell_t cell_data;
   logic inverse_overflow;
   logic sums_idle;
-  logic rank_valid;
-  mgb_acq_cell_t rank_data;
-  logic rank_idle;
   logic peaks_idle;
 
   mgb_acq_sums #(
@@ -489,18 +486,6 @@ module mgb_acq
       .idle_o      (sums_idle)
   );
 
-  mgb_acq_rank #(
-      .cell_t(mgb_acq_cell_t)
-  ) u_rank (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cell_valid_i(cell_valid),
-      .cell_i      (cell_data),
-      .cell_valid_o(rank_valid),
-      .cell_o      (rank_data),
-      .idle_o      (rank_idle)
-  );
-
   mgb_acq_peaks #(
       .cell_t  (mgb_acq_cell_t),
       .peak_t  (mgb_acq_peak_t),
@@ -508,8 +493,8 @@ module mgb_acq
   ) u_peaks (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .cell_valid_i      (rank_valid),
-      .cell_i            (rank_data),
+      .cell_valid_i      (cell_valid),
+      .cell_i            (cell_data),
       .code_overflow_i   (code_overflow),
       .inverse_overflow_i(inverse_overflow),
       .abort_i           (search_abort),
@@ -604,8 +589,7 @@ module mgb_acq
     end
   end
 
-  assign pipeline_idle = mixer_idle && replica_idle && product_idle && sums_idle && rank_idle &&
-      peaks_idle &&
+  assign pipeline_idle = mixer_idle && replica_idle && product_idle && sums_idle && peaks_idle &&
       !forward_tag_valid && !inverse_tag_valid && !result_pending_q;
   assign done_o = search_end;
   assign idle_o = !search_busy && !capture_armed && !capture_running && !dumping && !rec_valid_o;

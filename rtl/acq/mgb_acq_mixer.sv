@@ -59,7 +59,7 @@ module mgb_acq_mixer
   function automatic table_t sine(input logic [MixerTableWidth-1:0] step);
     logic [3:0] index;
     index = step[4] ? ~step[3:0] : step[3:0];
-    sine = step[5] ? -Quarter[index] : Quarter[index];
+    sine  = step[5] ? -Quarter[index] : Quarter[index];
   endfunction
 
   // Point counter and phase

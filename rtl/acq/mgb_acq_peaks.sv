@@ -1,10 +1,10 @@
 // Peak tracker and noise floor of the acquisition engine
 //
-// Keeps the four largest separated ranking values of a code in registers
-// and takes one value per cycle: the neighbour tests and value compares
-// against all four entries run in parallel, and the new list is built from
-// the one the value before left. The values are also summed, and after the
-// code's last value a serial divider forms the noise floor in 32 cycles.
+// Keeps the four largest separated cells of a code in registers and takes
+// one cell per cycle: the neighbour tests and value compares against all
+// four entries run in parallel, and the new list is built from the one the
+// cell before left. The cell values are also summed, and after the code's
+// last cell a serial divider forms the noise floor in 32 cycles.
 module mgb_acq_peaks
   import mgb_acq_pkg::*;
 #(
@@ -34,8 +34,9 @@ module mgb_acq_peaks
   localparam logic [AcqPointWidth-1:0] LagFar = AcqPointWidth'(2);
   localparam logic [AcqPointWidth-1:0] LagFarBelow = AcqPointWidth'(AcqPoints - 2);
 
-  // Neighbour test, two lags and one bin. Ranking values two lags apart
-  // share a cell. Lags wrap at 2,048 in a standard search. In a segment
+  // Neighbour test, two lags and one bin. At two points per chip the
+  // correlation of one signal reaches two lags to either side. Lags wrap at
+  // 2,048 in a standard search. In a segment
   // search the hypotheses stay below 64,575, so the 16-bit difference
   // never wraps.
   function automatic logic neighbour(input logic segmented, input logic [LagWidth-1:0] entry_lag,
@@ -282,9 +283,6 @@ module mgb_acq_peaks
       end
     end
   end
-
-  logic unused_line;
-  assign unused_line = cell_i.line_first ^ cell_i.line_last;
 
   assign result_valid_o = (divide_state_q == DivideDone);
   assign result_code_o = code_q;

@@ -49,7 +49,6 @@ package mgb_acq_pkg;
   localparam logic [10:0] InverseMask = 11'h03F;
   localparam int unsigned ProductShift = 14;
   localparam int unsigned MagnitudeShift = 2;
-  localparam int unsigned RankShift = 2;
 
   // Cells, peaks and the noise floor
   localparam int unsigned CellWidth = 32;
@@ -164,8 +163,6 @@ package mgb_acq_pkg;
     logic [CodeNumberWidth-1:0] code;
     logic                       code_first;
     logic                       code_last;
-    logic                       line_first;
-    logic                       line_last;
   } mgb_acq_cell_t;
 
   typedef struct packed {

@@ -154,7 +154,7 @@ module mgb_acq_product
   function automatic split_product_t multiply(input fft_data_t point, input fft_data_t code);
     split_product_t product;
     product.high = point * $signed(code[FftDataWidth-1:LowWidth]);
-    product.low  = point * $signed({1'b0, code[LowWidth-1:0]});
+    product.low = point * $signed({1'b0, code[LowWidth-1:0]});
     multiply = product;
   endfunction
 

@@ -4,9 +4,10 @@
 // cell over the four blocks of a bin in two one-port banks. Block 0 writes
 // bank 0, block 1 reads bank 0 and writes bank 1, block 2 reads bank 1 and
 // writes bank 0, and block 3 reads bank 0 and sends the cell to the peak
-// tracker. A write lands two cycles after the read of the same cell, so the
-// last two lags of a block go to a pair of flops instead of the bank, which
-// would otherwise see that write in the cycle the next block reads it. In a
+// tracker. The read data is registered before the adder, and a write lands
+// three cycles after the read of the same cell, so the last three lags of a
+// block go to flops instead of the bank, which would otherwise see those
+// writes in the cycles the next block reads it. In a
 // segment search only lags 0 to 1,024 reach the tracker, each as hypothesis
 // 1,025 s + 1,024 - t of its segment s.
 module mgb_acq_sums
@@ -33,9 +34,11 @@ module mgb_acq_sums
 );
 
   localparam int unsigned Banks = 2;
-  localparam int unsigned TailLags = 2;
+  localparam int unsigned TailLags = 3;
+  localparam int unsigned TailIndexWidth = $clog2(TailLags);
   localparam int unsigned SquareWidth = 2 * FftDataWidth;
   localparam logic [AcqPointWidth-1:0] FirstTailLag = AcqPointWidth'(AcqPoints - TailLags);
+  localparam logic [TailIndexWidth-1:0] FirstTailIndex = FirstTailLag[TailIndexWidth-1:0];
   localparam logic [AcqBlockWidth-1:0] LastBlock = '1;
   localparam logic [AcqPointWidth-1:0] LastSegmentLag = AcqPointWidth'(SegmentPoints);
 
@@ -106,6 +109,7 @@ module mgb_acq_sums
   cell_value_t tail_q[TailLags];
   cell_value_t bank_rdata[Banks];
   cell_value_t addend;
+  logic [TailIndexWidth-1:0] s2_tail_index;
   logic [SquareWidth:0] square_sum;
 
   assign square_sum = {1'b0, s1_square_i_q} + {1'b0, s1_square_q_q};
@@ -128,50 +132,81 @@ module mgb_acq_sums
     end
   end
 
+  assign s2_tail_index = s2_lag_q[TailIndexWidth-1:0] - FirstTailIndex;
+
   always_comb begin
     if (s2_tag_q.block == '0) begin
       addend = '0;
     end else if (s2_lag_q >= FirstTailLag) begin
-      addend = tail_q[s2_lag_q[0]];
+      addend = tail_q[s2_tail_index];
     end else begin
       addend = bank_rdata[s2_read_bank_q];
     end
   end
 
-  // Stage 3: write back, or hand the cell to the tracker
+  // Stage 3: the sum so far, registered. The bank read into the adder had
+  // too little slack for layout in one cycle.
   logic s3_valid_q;
   logic s3_last_q;
   tag_t s3_tag_q;
   logic [AcqPointWidth-1:0] s3_lag_q;
-  cell_value_t s3_sum_q;
+  cell_value_t s3_magnitude_q;
+  cell_value_t s3_addend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-      s3_last_q  <= 1'b0;
-      s3_tag_q   <= '0;
-      s3_lag_q   <= '0;
-      s3_sum_q   <= '0;
+      s3_valid_q     <= 1'b0;
+      s3_last_q      <= 1'b0;
+      s3_tag_q       <= '0;
+      s3_lag_q       <= '0;
+      s3_magnitude_q <= '0;
+      s3_addend_q    <= '0;
     end else begin
-      s3_valid_q <= s2_valid_q;
-      s3_last_q  <= s2_last_q;
-      s3_tag_q   <= s2_tag_q;
-      s3_lag_q   <= s2_lag_q;
-      s3_sum_q   <= s2_magnitude_q + addend;
+      s3_valid_q     <= s2_valid_q;
+      s3_last_q      <= s2_last_q;
+      s3_tag_q       <= s2_tag_q;
+      s3_lag_q       <= s2_lag_q;
+      s3_magnitude_q <= s2_magnitude_q;
+      s3_addend_q    <= addend;
     end
   end
 
-  logic s3_tail;
-  logic s3_write;
-  logic s3_write_bank;
+  // Stage 4: write back, or hand the cell to the tracker
+  logic s4_valid_q;
+  logic s4_last_q;
+  tag_t s4_tag_q;
+  logic [AcqPointWidth-1:0] s4_lag_q;
+  cell_value_t s4_sum_q;
 
-  assign s3_tail = (s3_lag_q >= FirstTailLag);
-  assign s3_write = s3_valid_q && (s3_tag_q.block != LastBlock) && !s3_tail;
-  assign s3_write_bank = (s3_tag_q.block == 2'd1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_last_q  <= 1'b0;
+      s4_tag_q   <= '0;
+      s4_lag_q   <= '0;
+      s4_sum_q   <= '0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s4_last_q  <= s3_last_q;
+      s4_tag_q   <= s3_tag_q;
+      s4_lag_q   <= s3_lag_q;
+      s4_sum_q   <= s3_magnitude_q + s3_addend_q;
+    end
+  end
+
+  logic s4_tail;
+  logic s4_write;
+  logic s4_write_bank;
+  logic [TailIndexWidth-1:0] s4_tail_index;
+
+  assign s4_tail = (s4_lag_q >= FirstTailLag);
+  assign s4_write = s4_valid_q && (s4_tag_q.block != LastBlock) && !s4_tail;
+  assign s4_write_bank = (s4_tag_q.block == 2'd1);
+  assign s4_tail_index = s4_lag_q[TailIndexWidth-1:0] - FirstTailIndex;
 
   always_ff @(posedge clk_i) begin
-    if (s3_valid_q && (s3_tag_q.block != LastBlock) && s3_tail) begin
-      tail_q[s3_lag_q[0]] <= s3_sum_q;
+    if (s4_valid_q && (s4_tag_q.block != LastBlock) && s4_tail) begin
+      tail_q[s4_tail_index] <= s4_sum_q;
     end
   end
 
@@ -181,7 +216,7 @@ module mgb_acq_sums
     logic bank_write;
 
     assign bank_read  = s1_read && (s1_read_bank == 1'(b));
-    assign bank_write = s3_write && (s3_write_bank == 1'(b));
+    assign bank_write = s4_write && (s4_write_bank == 1'(b));
 
     mgb_ram_sp #(
         .Words(AcqPoints),
@@ -191,8 +226,8 @@ module mgb_acq_sums
         .rst_ni (rst_ni),
         .req_i  (bank_read || bank_write),
         .we_i   (bank_write),
-        .addr_i (bank_write ? s3_lag_q : s1_lag_q),
-        .wdata_i(s3_sum_q),
+        .addr_i (bank_write ? s4_lag_q : s1_lag_q),
+        .wdata_i(s4_sum_q),
         .rdata_o(bank_rdata[b])
     );
 
@@ -202,15 +237,15 @@ module mgb_acq_sums
   end
 
   // Cells of the last block
-  logic s3_counted;
+  logic s4_counted;
   logic [LagWidth-1:0] segment_base;
   logic [LagWidth-1:0] hypothesis;
 
-  assign s3_counted = !s3_tag_q.segmented || (s3_lag_q <= LastSegmentLag);
-  assign segment_base = ((LagWidth'(s3_tag_q.segment) + 1'b1) << $clog2(
+  assign s4_counted = !s4_tag_q.segmented || (s4_lag_q <= LastSegmentLag);
+  assign segment_base = ((LagWidth'(s4_tag_q.segment) + 1'b1) << $clog2(
       SegmentPoints
-  )) | LagWidth'(s3_tag_q.segment);
-  assign hypothesis = segment_base - LagWidth'(s3_lag_q);
+  )) | LagWidth'(s4_tag_q.segment);
+  assign hypothesis = segment_base - LagWidth'(s4_lag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,26 +253,24 @@ module mgb_acq_sums
       cell_o       <= '0;
       frame_done_o <= 1'b0;
     end else begin
-      cell_valid_o <= s3_valid_q && (s3_tag_q.block == LastBlock) && s3_counted;
-      cell_o.segmented <= s3_tag_q.segmented;
-      cell_o.value <= s3_sum_q;
-      cell_o.lag <= s3_tag_q.segmented ? hypothesis : LagWidth'(s3_lag_q);
-      cell_o.bin <= s3_tag_q.bin;
-      cell_o.code <= s3_tag_q.code;
-      cell_o.code_first <= s3_tag_q.code_first && (s3_lag_q == '0);
-      cell_o.code_last  <= s3_tag_q.code_last &&
-          (s3_tag_q.segmented ? (s3_lag_q == LastSegmentLag) : (s3_lag_q == '1));
-      cell_o.line_first <= (s3_lag_q == '0);
-      cell_o.line_last <= s3_tag_q.segmented ? (s3_lag_q == LastSegmentLag) : (s3_lag_q == '1);
-      frame_done_o <= s3_last_q;
+      cell_valid_o <= s4_valid_q && (s4_tag_q.block == LastBlock) && s4_counted;
+      cell_o.segmented <= s4_tag_q.segmented;
+      cell_o.value <= s4_sum_q;
+      cell_o.lag <= s4_tag_q.segmented ? hypothesis : LagWidth'(s4_lag_q);
+      cell_o.bin <= s4_tag_q.bin;
+      cell_o.code <= s4_tag_q.code;
+      cell_o.code_first <= s4_tag_q.code_first && (s4_lag_q == '0);
+      cell_o.code_last  <= s4_tag_q.code_last &&
+          (s4_tag_q.segmented ? (s4_lag_q == LastSegmentLag) : (s4_lag_q == '1));
+      frame_done_o <= s4_last_q;
     end
   end
 
   logic unused_tag;
-  assign unused_tag = s3_tag_q.replica;
+  assign unused_tag = s4_tag_q.replica;
 
-  assign idle_o = !in_valid_i && !s1_valid_q && !s2_valid_q && !s3_valid_q && !cell_valid_o &&
-      !frame_done_o;
+  assign idle_o = !in_valid_i && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q &&
+      !cell_valid_o && !frame_done_o;
 
 `ifndef SYNTHESIS
   // Assertions
