@@ -7,10 +7,9 @@ Then, for each code, Doppler bin and 1 ms block, the engine mixes the block
 down by the bin frequency, transforms it, multiplies it by the conjugate
 spectrum of the code and transforms it back. One pass gives the circular
 correlation of the block with the code at all 2,048 lags. The squared
-magnitudes of the four blocks are summed cell by cell. The sums of the
-last block become ranking values, which add in part of the neighbouring
-lag and bin, and these stream through a peak tracker that keeps the four
-largest separated peaks and the mean ranking value.
+magnitudes of the four blocks are summed cell by cell, and the sums of the
+last block stream through a peak tracker that keeps the four largest
+separated peaks and the mean cell value.
 
 ::
 
@@ -21,7 +20,7 @@ largest separated peaks and the mean ranking value.
                                                 multiply by conj(C)
                                                          |
                                                          v
-                                       inverse FFT --> |z|² --> sums --> ranking --> peak tracker
+                                       inverse FFT --> |z|² --> sums --> peak tracker
 
 The search is one pipeline that takes one point per core cycle. Each code's
 spectrum is made first, by the replica generator feeding the same forward
@@ -438,75 +437,28 @@ Each inverse FFT output gives ``M = (ZI² + ZQ²) >> 2``, which is at most
 so it fits the 32-bit sum RAMs with no saturation. Block 0 writes its
 ``M`` to bank 0, block 1 adds bank 0 and writes bank 1, block 2 adds bank 1
 and writes bank 0, and block 3 adds bank 0 and sends the cell value to the
-ranking stage instead of writing it back. The cells of a bin thus form a
-line in lag order 0 to 2,047, and the bins follow in search order.
+peak tracker instead of writing it back. The cells of a bin thus reach the
+tracker in lag order 0 to 2,047, and the bins follow in search order.
 
-Ranking values
---------------
-
-A code phase between two lags, or a Doppler between two bins, splits the
-correlation between neighbouring cells, and the cell alone then loses up
-to 2.5 dB in lag and 0.9 dB in Doppler. We therefore rank cells by a value
-that adds in part of the larger neighbouring lag and of the previous bin,
-and the peak tracker and the noise floor work on these ranking values
-instead of the cell values (see `Loss and detection`_ for the choice).
-
-With ``v[b, t]`` the cell value at bin ``b`` and line position ``t``, the
-stage first forms
-
-``w[b, t] = v[b, t] + floor(max(v[b, t - 1], v[b, t + 1]) / 2)``
-
-along the line. In a standard search the line wraps, so position 0 takes
-position 2,047 as its left neighbour and position 2,047 takes position 0
-as its right one. The ranking value pairs each bin with the one before:
-
-``u[b, t] = floor((w[b, t] + w[b - 1, t]) / 4)``
-
-with ``w[-1, t] = 0``, so bin 0 is ranked by ``floor(w[0, t] / 4)``. The
-value is reported at lag ``t`` and at bin ``b - 1`` when
-``w[b - 1, t] > w[b, t]``, and at bin ``b`` otherwise, so a pair is
-reported at its stronger bin. Since no cell exceeds 2^31, ``w`` stays
-below 2^32 and ``u`` below 2^31, and nothing saturates. For example, cells
-100, 40 and 60 at lags 9, 10 and 11 of bin 4 give ``w[4, 10] = 40 + 50 =
-90``, and with ``w[3, 10] = 130`` the ranking value is ``floor(220 / 4) =
-55``, reported at lag 10 of bin 3.
-
-In noise a ranking value away from bin 0 has a little more than 3/4 of
-the mean cell value as its mean, because ``w`` takes the larger of two
-neighbours, and its spread is smaller than a cell's because it averages
-several cells. A ranking value is still compared with the noise floor,
-which is the mean ranking value, but a threshold that was set as a ratio
-for cell values must be set lower for ranking values, because the largest
-noise-only ranking values sit closer to their mean. Over the 64
-noise-only searches of ``make acq-noise`` (seed 101), the mean ranking
-value is 0.818 times the mean cell value, and the largest ranking value of
-a search is 3.39 times the noise floor on average (3.95 at most), where
-the largest cell value is 4.70 times the mean cell value (5.44 at most).
-
-The stage (``mgb_acq_rank``) takes one cell per cycle. A value ``w``
-waits one cycle for its right neighbour, and the value at position 0
-goes last, in the second cycle after the line, because its left
-neighbour is the line's last cell. The ranking values of a line thus
-reach the tracker in position order 1 to 2,047 and then 0. The ``w`` of a
-line are kept in one of two line banks (2,048 × 32, one port each), which
-swap from bin to bin: bin ``b`` writes bank ``b mod 2`` and reads
-``w[b - 1, t]`` from the other, in the same cycle and at the same
-address. The stage adds four cycles to the path to the tracker and no
-cycle to the search, because lines are the last blocks of their bins and
-come at least 6,144 cycles apart.
+The bank read is registered before its adder, because the RAM's output
+delay and a 32-bit add did not leave the slack that layout needs. A sum is
+therefore written back three cycles after its cell was read, and when
+frames follow each other with no gap those writes would meet the next
+block's first reads in the one-port bank. The last three lags of a block
+(2,045 to 2,047) are therefore kept in flops instead of the bank.
 
 Peaks and noise floor
 ---------------------
 
-The peak tracker holds a list of at most four entries, each a ranking
-value, its reported lag and its reported bin. The list is ordered by value
-with the largest first, and among equal values the earlier one comes
-first. It starts empty for each code. A ranking value and an entry are
-neighbours when their bins differ by at most one and their lags by at
-most two, and in a standard search lags are compared modulo 2,048 (lags
-2,047 and 1 are neighbours). The lag distance is two because ranking
-values two lags apart share the cell between them. For each ranking value
-``v``, in stream order:
+The peak tracker holds a list of at most four entries, each a cell value,
+its lag and its bin. The list is ordered by value with the largest first,
+and among equal values the earlier one comes first. It starts empty for
+each code. A cell and an entry are neighbours when their bins differ by at
+most one and their lags by at most two, and in a standard search lags are
+compared modulo 2,048 (lags 2,047 and 1 are neighbours). The lag distance
+is two because, at two points per chip, the correlation of one signal
+spreads over two lags to either side of its code phase. For each cell
+value ``v``, in stream order:
 
 1. If a neighbour entry has a value of ``v`` or more, the cell is dropped.
 2. Otherwise every neighbour entry is removed from the list.
@@ -523,23 +475,22 @@ only the largest value of a cluster of neighbours, so the flanks of a
 correlation peak (the nearby lags and bins) are not reported as peaks of
 their own. For example, if bin 1, lag 101 has 400 and bin 2, lag 100
 later has 500, the second value is a neighbour of the first and larger,
-so it replaces it. If bin 3 has 450 at lag 2,047 and 460 at lag 0, the
-value at lag 0 comes later, because position 0 ends its line, and it
-replaces the one at lag 2,047.
+so it replaces it. If bin 3 has 460 at lag 0 and 450 at lag 2,047, the
+value at lag 2,047 comes later in the line, finds its larger neighbour at
+lag 0 and is dropped.
 
 The noise floor is ``floor(T / N)``, where ``T`` is the 64-bit sum of every
-ranking value sent to the tracker for the code and ``N`` the number of
-those values (2,048 times the bin count in a standard search). The
-quotient fits 32 bits because no ranking value reaches 2^31, and a serial
+cell value sent to the tracker for the code and ``N`` the number of those
+cells (2,048 times the bin count in a standard search). The quotient fits
+32 bits because no cell value exceeds 2^31, and a serial
 divider forms it in 32 cycles after the code's last value, while the next
 code's replica frame passes. The result of a code holds
 
 ========================  =====================================================
 Field                     Meaning
 ========================  =====================================================
-peaks 0 to 3              ranking value (32 bits), reported lag or
-                          hypothesis (16 bits), reported bin (6 bits),
-                          largest first
+peaks 0 to 3              cell value (32 bits), lag or hypothesis
+                          (16 bits), bin (6 bits), largest first
 peak count                entries in the list, 0 to 4
 noise floor               ``floor(T / N)``, 32 bits
 overflow                  a forward or inverse frame of the code's search
@@ -564,15 +515,10 @@ from phase
 taken modulo the code length, followed by 1,024 zero points. Lags 0 to
 1,024 of the inverse FFT do not wrap around the frame, so they are linear
 correlations, and lag ``t`` of segment ``s`` is hypothesis
-``h = 1,025 s + 1,024 - t``. Lags 1,025 to 2,047 never reach the ranking
-stage, the tracker or the noise floor. A line of a segment search is lags
-0 to 1,024 of one bin, and it does not wrap: positions 0 and 1,024 take
-zero as their missing neighbour. The bin pairs are formed inside a
-segment, so the first bin of every segment is ranked alone. The tracker
-keeps ``h`` in place of the lag, and hypotheses that differ by at most two
-are neighbours, also across a segment boundary, with no wrap at the ends
-of the window. For
-example, with ``Q`` at chip 0 and the signal's code phase at point 0 equal
+``h = 1,025 s + 1,024 - t``. Lags 1,025 to 2,047 never reach the tracker
+or the noise floor. The tracker keeps ``h`` in place of the lag, and
+hypotheses that differ by at most two are neighbours, also across a
+segment boundary, with no wrap at the ends of the window. For example, with ``Q`` at chip 0 and the signal's code phase at point 0 equal
 to 1,500 points (749.3 chips), the peak appears at lag 549 of segment 1.
 
 The noise floor of a segment search divides by ``N = 1,025 × bins × G``,
@@ -659,7 +605,7 @@ component, and the 4-bit quantizer at 40.96 Msps. Each trial draws the PRN,
 the Doppler (uniform in ±10 kHz), the code phase, the carrier phase and the
 data bits from a seeded generator. The floating-point chain takes the mean
 of each boxcar, mixes with exact exponentials and uses double-precision
-FFTs, with the same matched replica, ranking values and peak rule.
+FFTs, with the same matched replica and peak rule.
 
 The loss is measured on the deflection of the cell at the true lag and
 bin, ``(A - mean) / sd``, where the mean and standard deviation are taken
@@ -672,9 +618,11 @@ A trial is a detection when the first peak is within one lag and one bin
 of the truth.
 
 The model studies draw their trials from seeds 101 and up (``ACQ_SEED``),
-and every design choice below was made on them. The 100 testbench trials
-of ``make acq`` come from the plant's own generator with the make target's
-``SEED`` and played no part in the choice.
+which the testbench never uses. Seeds 101 and 102 served to choose among
+candidate peak statistics, seeds 103 and 104 to check the choice, and seeds
+201 to 204 were kept apart for the paired decision below. The 100
+testbench trials of ``make acq`` come from the plant's own generator with
+the make target's ``SEED`` and played no part in any choice.
 
 Loss budget
 ~~~~~~~~~~~
@@ -689,15 +637,15 @@ trial in ten, cancels part of one block. ``make acq-budget`` runs the
 floating-point chain with each of the three taken out in turn, on the same
 noise (1,000 trials from seed 101, standard error about 0.5 %):
 
-==========================  ==========  =============
-Losses left in              Cell alone  Ranking value
-==========================  ==========  =============
-all three                   96.9 %      96.9 %
-all but the code phase      98.0 %      97.2 %
-all but the Doppler         98.3 %      97.0 %
-all but the data bits       97.4 %      97.7 %
-none of the three           99.0 %      97.8 %
-==========================  ==========  =============
+==========================  ========
+Losses left in              Detected
+==========================  ========
+all three                   96.9 %
+all but the code phase      98.0 %
+all but the Doppler         98.3 %
+all but the data bits       97.4 %
+none of the three           99.0 %
+==========================  ========
 
 The plan's budget of 98.6 % took the straddle loss as recovered by the
 matched replica. It is not. The replica makes the correlation at a lag
@@ -709,65 +657,104 @@ of the three costs about as much detection as the others. Quantization,
 the remaining loss, is 0.07 dB (see below).
 
 The data-bit loss cannot be recovered without changing the blocks. The
-straddle and scalloping losses can be, in part, by looking at two lags and
-two bins together, because the signal energy that a cell misses sits in
-its neighbours. That is the ranking stage.
+straddle and scalloping losses could in principle be recovered in part by
+looking at two lags and two bins together, because the signal energy that
+a cell misses sits in its neighbours. The next section shows that the
+statistics we tried do not recover a significant part of it.
 
-Ranking statistic
-~~~~~~~~~~~~~~~~~
+Peak statistic
+~~~~~~~~~~~~~~
 
-``make acq-peaks`` applies candidate ranking values to the same
-fixed-point searches (``ACQ_TRIALS=500 ACQ_SEEDS=2``, 500 trials for each
-of seeds 101 and 102) and checks on every trial that the tracker's first peak is the largest ranking
-value. Each candidate is judged by its detection rate, and the last column
-counts the trials that it finds and the cell alone misses, and the reverse.
-Below, ``w = v + max(v[t - 1], v[t + 1]) / 2`` as in `Ranking values`_,
-and the standard error of every rate is about 0.5 %.
+The tracker ranks cells by the cell value alone. ``make acq-peaks``
+applies candidate statistics to the same fixed-point searches, and a trial
+is a detection for a statistic when its largest value lies within one lag
+and one bin of the truth (on every trial the study also checks that the
+model's tracker puts its first peak at that largest value). With ``v[b,
+t]`` the cell value at bin ``b`` and lag ``t`` (lags wrapping), the two
+candidates that a ranking stage would add are
 
-==========================================================  ========  ============  ============
-Ranking value                                               Detected  Rate          Gained, lost
-==========================================================  ========  ============  ============
-``v``, the cell alone                                       971       97.1 %        0, 0
-``(w[b] + w[b - 1]) / 4``, the engine's ranking value       978       97.8 %        14, 7
-``w`` alone                                                 969       96.9 %        5, 7
-``v[t] + v[t + 1]``                                         968       96.8 %        9, 12
-``w`` plus half the larger ``w`` of both bin neighbours     978       97.8 %        11, 4
-``w`` plus the larger ``w`` of both bin neighbours          978       97.8 %        14, 7
-larger of ``3 |z[t]|²`` and ``|z[t] + z[t + 1]|²``, summed  972       97.2 %        10, 9
-==========================================================  ========  ============  ============
+* ``w[b, t] = v[b, t] + floor(max(v[b, t - 1], v[b, t + 1]) / 2)``, the cell
+  plus half its larger lag neighbour, which needs a few registers, and
+* ``floor((w[b, t] + w[b - 1, t]) / 4)``, reported at the bin with the
+  larger ``w``, which also takes in the previous bin and needs two line
+  banks of 2,048 × 32.
 
-The lag step alone gains nothing, and it is the bin neighbour that
-recovers part of the loss, mostly the scalloping. We pair each bin with
-the one before, because that does as well as the larger of both bin
-neighbours and needs neither a second line of storage nor a delay of the
-results by a whole line. The coherent sum of adjacent lags needs a second
-pair of sum RAMs and gains less.
+A screening of seven candidates (``make acq-peaks ACQ_TRIALS=500
+ACQ_SEEDS=2``, trials 0 to 499 of seeds 101 and 102, 1,000 in all) gave
+the previous-bin value 978 detections against 971 for the cell, with 14
+trials gained and 7 lost, and a first check on 400 other trials (trials 0
+to 199 of seeds 103 and 104) gave 387 each, with 6 gained and 6 lost. So
+we decided on a paired test on 4,000 trials that played no part in the
+choice: trials 0 to 999 of each of seeds 201 to 204, every one of them
+counted, each searched once in fixed point and judged by all three
+statistics. A trial that one statistic detects and the cell alone misses
+is gained, and the reverse is lost. The gain is tested with the exact
+two-sided McNemar test (a binomial test of the gained trials among the
+discordant ones, with probability one half) at the 5 % level, and we keep
+the simplest statistic whose gain is significant.
 
-The modeled detection rate is therefore 97.8 % with a standard error of
-0.46 %, against the cell alone at 97.1 %. These trials are the ones the
-ranking value was chosen on, out of seven candidates, and the split of
-14 trials gained against 7 lost is not significant on its own (a sign
-test gives p = 0.19), so the gain over the cell alone is not yet shown.
-On held-out trials (``make acq-peaks ACQ_SEED=103 ACQ_SEEDS=2
-ACQ_TRIALS=200``, 400 trials that played no part in the choice) the
-ranking value and the cell alone both detect 387 of 400 (96.75 %,
-standard error 0.89 %), with 6 trials gained and 6 lost. The ranking
-value therefore has no shown margin over the cell alone, and the modeled
-rate stays below 98 %. On the RTL, the 100 testbench trials of ``make acq``
-(seed 1) detect 96 of 100, with misses in trials 1, 20, 27 and 78, every
-search bit-exact with the model. The 32-code search of the same run ends
-10,820,169 core cycles (22.5 ms) after the last snapshot sample. That is short of the 98 % that
-we set as the model's margin for the specification's 95 of 100, although
-at 97.8 % a test of 100 trials still reaches 95 about 98 % of the time.
-The floating-point budget above shows why a statistic of noncoherent
-values cannot do much better: the ranking value flattens the response
-over code phase and Doppler, and it pays for that on signals that sit on
-a lag and a bin. Recovering more would need coherent values of
-neighbouring bins, which means keeping the complex outputs of a whole bin
-(four blocks), or a finer grid. A segment search also loses the lag term
-at the edges of its lines: hypotheses at lag 0 of one segment and lag 1,024 of the next
-sit in different lines, so a signal between them is ranked without its
-neighbour.
+==============================  ========  =======  ====================  ============  ====
+Statistic                       Detected  Rate     Seeds 201 to 204      Gained, lost  p
+==============================  ========  =======  ====================  ============  ====
+``v``, the cell alone           3,866     96.65 %  971, 967, 964, 964
+``w``, the lag neighbour        3,878     96.95 %  975, 966, 967, 970    37, 25        0.16
+``(w[b] + w[b - 1]) / 4``       3,878     96.95 %  978, 966, 966, 968    58, 46        0.28
+==============================  ========  =======  ====================  ============  ====
+
+The standard error of each rate is 0.28 %. Neither gain is significant,
+so the engine keeps the cell alone, and the ranking stage that the
+previous-bin value needed was taken out with its two line banks. The
+figures come from ``make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4
+ACQ_TRIALS=1000 ACQ_VARIANTS=cell,lag_half,previous_bin``, which took
+26 minutes in three processes.
+
+The modeled detection rate is therefore 96.65 % (standard error 0.28 %)
+on held-out trials, short of the 98 % that we set as the model's margin
+for the specification's 95 of 100. At that rate a test of 100 trials
+reaches 95 about 88 % of the time. The floating-point budget above shows
+why a statistic of noncoherent values cannot do much better, because a
+statistic that flattens the response over code phase and Doppler pays for
+it on signals that sit on a lag and a bin. Recovering more would need
+coherent values of neighbouring bins, which means keeping the complex
+outputs of a whole bin (four blocks), or a finer grid.
+
+Noise floor and false alarms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A noise-only cell is the sum of four squared magnitudes of complex
+Gaussian noise, so a cell over the noise floor follows the Gamma
+distribution of shape 4 and scale 1/4, and a cell exceeds ``x`` floors
+with probability
+
+``P(x) = exp(-4x) (1 + 4x + (4x)^2 / 2 + (4x)^3 / 6)``.
+
+``make acq-noise`` (64 noise-only searches of 41 bins, codes 1 to 32 in
+turn, seed 101) counts the cells above each level on the fixed-point chain
+and compares them with ``P``:
+
+=====  ==================================  =========
+Level  Cells above, of 5,373,952           Expected
+=====  ==================================  =========
+2.0    227,428                             227,749
+3.0    12,414                              12,316
+4.0    467                                 501
+4.5    81                                  94
+5.0    18                                  17
+5.5    0                                   3
+=====  ==================================  =========
+
+The tail follows ``P`` as far as it can be measured. The largest cell of
+a search is 4.70 floors on average (standard deviation 0.32) and 5.44 at
+most. A limit for "no satellite" is therefore a false-alarm bound. By the
+union bound over the 83,968 cells of a 41-bin search, a limit of 6 floors
+(``P(6) = 9.9e-8``) is passed by noise alone in at most 0.83 % of
+searches, the smallest limit on a 0.1 grid that stays within 1 %. The
+handover test (``acq_handover``) fails when any peak of its absent PRN
+reaches that limit, and it requires every present satellite's first peak
+to pass it. Cross-correlation with the three 45 dB-Hz satellites of that
+test adds at most about 0.13 floors per satellite to a cell of the absent
+code (C/A cross-correlation is at most -23.9 dB). The bound does not cover
+that, and the margin of the limit over the largest noise cell absorbs it.
 
 Structured errors
 ~~~~~~~~~~~~~~~~~
@@ -775,7 +762,8 @@ Structured errors
 The chain adds no fixed spur at any lag. A structured error of the
 replica, the decimation or a DC offset would raise the mean cell value at
 the same lags in every noise-only search, and averaged over such searches
-the cell values at lags 0 to 3 stay within the spread of the other lags.
+the cell values at lags 0 to 3 (1.007, 1.007, 0.998 and 0.981 floors)
+stay within the spread of the other lags (standard deviation 0.013).
 ``make acq-noise`` also finds the largest value of a noise-only search
 spread over the line (1 of 64 searches within three lags of lag 0, where
 0.2 are expected). Earlier runs had three misses of PRN 30 with a false
@@ -787,8 +775,7 @@ Figures
 ~~~~~~~
 
 The loss figures come from ``make acq-model ACQ_SEED=1`` (1,000 trials,
-k = 2), which takes a few minutes and prints every miss. The loss is
-measured on cell values, which the ranking stage does not change.
+k = 2), which takes a few minutes and prints every miss.
 
 ===========================================  ==============================  ==========
 Figure                                       Result                          Target

@@ -404,8 +404,8 @@ The windowed FLL, the bit-edge search, the C/N0 estimator and the
 acquisition's ranking values were reviewed by a reviewer who had only the
 requirements and the changed loop-engine and acquisition documents, and
 who worked the cases below with small NumPy models of the stated
-arithmetic. None of these findings is fixed yet. Each is listed in the
-README's known issues.
+arithmetic. Each finding is listed in the README's known issues until its
+row says it is fixed.
 
 .. list-table::
    :header-rows: 1
@@ -531,24 +531,38 @@ README's known issues.
      - high
      - Estimate on fresh seeds with a paired test against the cell
        alone, and keep cell values if the gain is not significant.
-     - Open. ``make acq`` result in the README.
+       Done: on 4,000 held-out trials (seeds 201 to 204) neither the lag
+       neighbour nor the previous bin gains significantly, so the ranking
+       stage is removed and peaks are cell values again.
+     - Fixed. ``make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000
+       ACQ_VARIANTS=cell,lag_half,previous_bin`` (acquisition document,
+       peak statistic), the cell alone 96.65 %. ``make acq`` on cell
+       values in the README.
    * - P16
      - The fixed-point trials gain 14 and lose 7 against the cell alone
        (p = 0.19), so the gain that justifies two line banks and a new
        peak meaning is not shown.
      - medium
-     - As P15, on at least 4,000 held-out trials.
-     - Open.
+     - As P15, on at least 4,000 held-out trials. Exact McNemar test at
+       5 %: the lag neighbour gains 37 and loses 25 (p = 0.16), the
+       previous bin gains 58 and loses 46 (p = 0.28). The stage and its
+       two line banks are removed.
+     - Fixed. Same run as P15.
    * - P17
      - The trial counts of the ranking table do not match the stated
        1,000 trials for each of two seeds.
      - low
      - State which trials were counted.
-     - Open.
+     - Fixed. The acquisition document names the trials of each run
+       (trials 0 to 499 of seeds 101 and 102, 0 to 199 of seeds 103 and
+       104, 0 to 999 of each of seeds 201 to 204), every one counted.
    * - P18
      - Hypotheses on either side of a segment boundary sit in different
        lines and take zero as their missing neighbour, 1.76 dB worse
        than the same offset inside a segment.
      - low
      - Overlap segments by one hypothesis, or carry the edge cells.
-     - Open.
+       Closed by P15: cells take no neighbour, so a hypothesis at a
+       segment boundary is ranked like any other.
+     - Fixed. ``acq_segment`` and ``acq_handover_segment`` (``make
+       test``), bit-exact against the NumPy model.

@@ -410,7 +410,8 @@ acq_handover           three satellites at 45 dB-Hz and an absent PRN at
                        2.048 Msps (``D`` = 1). Software commits one channel
                        per top peak in hardware loops, and each locks within
                        300 ms in frequency, phase and code. The absent PRN
-                       must give no peak at 6 times the floor
+                       must give no peak at 6 times the floor, a limit that
+                       noise alone passes in at most 0.83 % of searches
 acq_handover_segment   an aided segment search of a 4,092-chip memory code
                        (window 301 chips before the truth, two segments),
                        then the commit from the top hypothesis locks within

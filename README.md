@@ -61,9 +61,8 @@ snapshot of the same sample stream.
   the dump reaches the loop engine.
 - FFT acquisition of up to 32 codes over up to 64 Doppler bins from a
   4 ms snapshot decimated to 2.048 Msps, with 2,048-point forward and
-  inverse FFTs, four noncoherent blocks, ranking values that add half the
-  larger neighbouring lag and pair each bin with the one before, the four
-  largest peaks and the noise floor (the mean ranking value) per code, and
+  inverse FFTs, four noncoherent blocks, the four largest separated cells
+  and the noise floor (the mean cell value) per code, and
   a segment search of long memory codes through a window of hypotheses,
   reported in registers and event records. The snapshot can be copied to a
   buffer in memory for software.
@@ -127,7 +126,7 @@ Outside CI:
 | `make loop-model` | the C/N0 and pull-in sweeps, realignment, recovery and jitter on the reference model with the front-end model |
 | `make cn0-study`, `make pull-in-study` | NumPy studies of the C/N0 estimator and of pull-in |
 | `make acq` | the 100 acquisition trials, the 32-code search, the throughput run, the noise-lag run and the handover test on seeds 1 to 5 |
-| `make acq-model`, `make acq-peaks`, `make acq-budget`, `make acq-noise` | NumPy studies of the acquisition chain: fixed-point loss, detection by ranking statistic, the loss budget and noise-only statistics |
+| `make acq-model`, `make acq-peaks`, `make acq-budget`, `make acq-noise` | NumPy studies of the acquisition chain: fixed-point loss, a paired comparison of peak statistics, the loss budget and noise-only statistics |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
 OpenROAD-flow-scripts with ASAP7 (`FLOW_HOME`), Icarus Verilog, and
