@@ -151,7 +151,7 @@ Python 3 with NumPy.
 | The same over the full grid of starts | 30 of 30 cases within the bound, worst 446 ms (second order) and 1,372 ms (third order) | as above | `make loop-model SEED=22` |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model | at least 95 | `make acq` (`acq_detect`) |
-| Modeled detection at 40 dB-Hz | 97.8 % (standard error 0.46 %) on the seeds the ranking value was chosen on, 96.75 % (0.89 %) on 400 held-out trials | at least 98 % | `make acq-peaks` (acquisition document) |
+| Modeled detection at 40 dB-Hz, cell values | 96.65 % (standard error 0.28 %) on 4,000 held-out trials (seeds 201 to 204) | at least 98 % | `make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000` (acquisition document) |
 | Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes), before the ranking stage |
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
@@ -163,8 +163,9 @@ Python 3 with NumPy.
 
 The synthesis figures are for the design before three of its latest
 changes: the loop engine's MAC operand registers, the acquisition
-product's join stage and the acquisition ranking stage. The landed design
-has not been synthesized whole. A synthesis of the loop engine alone with
+product's join stage and the register after the acquisition sums-bank
+read (the ranking stage that came and went after that synthesis is not
+in the design). The landed design has not been synthesized whole. A synthesis of the loop engine alone with
 its operand registers gave 416 ps of slack before placement. The
 acquisition figures of `make acq` come from one run after the ranking
 stage was added, with the loop engine as it was before its changes; its
@@ -186,20 +187,19 @@ in `doc/test_plan.rst`.
 
 ## Known issues
 
-- Detection margin: the modeled detection rate at 40 dB-Hz is 97.8 %
-  (standard error 0.46 %) on the seeds on which the ranking value was
-  chosen and 96.75 % (0.89 %) on 400 held-out trials (`make acq-peaks`),
-  against the 98 % that the chain should reach for its 100-trial target to
-  hold with margin. On the held-out trials the ranking value detects no
-  more than the cell alone (6 trials gained, 6 lost), so its gain is not
-  shown (design review P15 and P16). The loss budget (`make acq-budget`)
-  gives 96.9 % with every loss and 99.0 % without the code-phase straddle,
-  Doppler scalloping and data-bit losses, so the missing margin lies in the
-  search grid and the data bits, which the ranking stage does not recover.
-  This is the final figure after the attempts that the acquisition
-  document describes. `make acq` detects 96 of 100.
+- Detection margin: the modeled detection rate at 40 dB-Hz is 96.65 %
+  (standard error 0.28 %) on 4,000 held-out trials (`make acq-peaks
+  ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000`), against the 98 % that the
+  chain should reach for its 100-trial target to hold with margin. At that
+  rate 100 trials reach 95 about 88 % of the time. Neither ranking
+  statistic that was tried gains significantly over the cell alone on
+  those trials (lag neighbour p = 0.16, previous bin p = 0.28), so the
+  engine ranks by cell value (design review P15 and P16). The loss budget
+  (`make acq-budget`) gives 96.9 % with every loss and 99.0 % without the
+  code-phase straddle, Doppler scalloping and data-bit losses, so the
+  missing margin lies in the search grid and the data bits.
 - Faults found by the review of the pull-in, C/N0 and ranking changes
-  (design review P1 to P18) are not fixed yet. The main ones: a
+  (design review P1 to P14) are not fixed yet. The main ones: a
   third-order channel with long integrations on a Doppler ramp can lose
   lock when the bit-edge search starts, because the acceleration state is
   not rescaled (P1), and an aborted search leaves a 20-period channel off
@@ -234,9 +234,6 @@ in `doc/test_plan.rst`.
   test's 3 dB, which is the loop engine's C/N0 estimate after one window.
   The absent satellite's limit (6 times the noise floor) was set for cell
   values and can hardly fail with ranking values.
-- The ranking stage adds two 2,048 × 32 RAM macros and has not been
-  synthesized. In a segment search, hypotheses on either side of a
-  segment boundary are ranked without their lag neighbour (P18).
 - A signal-table write in the two cycles just before a segment START
   cannot be produced from the AXI4-Lite port, so `acq_segment_start_race`
   tests writes from five cycles before the START and during the search.
