@@ -28,13 +28,15 @@
 #         floating point and the detection rate at 40 dB-Hz over ACQ_TRIALS
 #         seeded trials from ACQ_SEED, requantized by ACQ_SHIFT. It takes
 #         a few minutes and runs outside CI.
-# acq-peaks  Detection rate of candidate peak statistics on the same
+# acq-peaks  Detection rate of the peak statistics ACQ_VARIANTS on the same
 #         fixed-point searches, ACQ_TRIALS trials for each of ACQ_SEEDS
-#         seeds from ACQ_SEED, outside CI.
+#         seeds from ACQ_SEED, each against the cell alone by an exact
+#         McNemar test, outside CI.
 # acq-budget  Floating-point detection rate with each loss of the search
 #         grid taken out in turn, ACQ_TRIALS trials from ACQ_SEED.
-# acq-noise  ACQ_NOISE noise-only searches, one code each: the ranking
-#         values against the cell values and the lag of the largest.
+# acq-noise  ACQ_NOISE noise-only searches, one code each: the tail of the
+#         cells against Gamma(4, 1/4), the lag of the largest and the
+#         absent-satellite limit.
 # acq     Long top-level acquisition runs outside CI: the standard search of
 #         32 codes against 30 ms, 100 seeded detection trials at 40 dB-Hz
 #         (ACQ_JOBS runs at a time) and 64 channels at full load while a
