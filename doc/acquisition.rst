@@ -702,11 +702,10 @@ Statistic                       Detected  Rate     Seeds 201 to 204      Gained,
 ==============================  ========  =======  ====================  ============  ====
 
 The standard error of each rate is 0.28 %. Neither gain is significant,
-so the engine keeps the cell alone, and the ranking stage that the
-previous-bin value needed was taken out with its two line banks. The
-figures come from ``make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4
-ACQ_TRIALS=1000 ACQ_VARIANTS=cell,lag_half,previous_bin``, which took
-26 minutes in three processes.
+so the engine keeps the cell alone and needs neither a ranking stage nor
+line banks. The figures come from ``make acq-peaks ACQ_SEED=201
+ACQ_SEEDS=4 ACQ_TRIALS=1000 ACQ_VARIANTS=cell,lag_half,previous_bin``,
+which took 26 minutes in three processes.
 
 The modeled detection rate is therefore 96.65 % (standard error 0.28 %)
 on held-out trials, short of the 98 % that we set as the model's margin
