@@ -149,10 +149,10 @@ Python 3 with NumPy.
 | PLL and DLL jitter on the current loop engine | ratio 1.093 (statistical error 1.6 %) and 1.114 (3.5 %) | within 20 % | `make loop-model SEED=22` (the reference model, which is bit-exact with the engine, with the front-end model) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order) | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
 | The same over the full grid of starts | 30 of 30 cases within the bound, worst 446 ms (second order) and 1,372 ms (third order) | as above | `make loop-model SEED=22` |
-| Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
-| Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model | at least 95 | `make acq` (`acq_detect`) |
+| Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt, on the ranking stage that was later removed (not rerun, see the known issues) | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
+| Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model, on the ranking stage that was later removed (not rerun); the modeled rate with cell values is 96.65 % (standard error 0.28 %) | at least 95 | `make acq` (`acq_detect`), `make acq-peaks` |
 | Modeled detection at 40 dB-Hz, cell values | 96.65 % (standard error 0.28 %) on 4,000 held-out trials (seeds 201 to 204) | at least 98 % | `make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000` (acquisition document) |
-| Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes), before the ranking stage |
+| Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search, before the ranking stage (not rerun) | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes) |
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.6 % (5,474 of 5,496) and 98.1 % (1,975 of 2,013), 23 of 24 cover points hit | 90 % each, every cover point | `make coverage` |
@@ -164,13 +164,13 @@ Python 3 with NumPy.
 The synthesis figures are for the design before three of its latest
 changes: the loop engine's MAC operand registers, the acquisition
 product's join stage and the register after the acquisition sums-bank
-read (the ranking stage that came and went after that synthesis is not
-in the design). The landed design has not been synthesized whole. A synthesis of the loop engine alone with
-its operand registers gave 416 ps of slack before placement. The
-acquisition figures of `make acq` come from one run after the ranking
-stage was added, with the loop engine as it was before its changes; its
-throughput run and its long noise-lag run were not repeated on the
-ranking stage. The coverage figures come from the runs of one
+read. The landed design has not been synthesized whole. A synthesis of
+the loop engine alone with its operand registers gave 416 ps of slack
+before placement. The acquisition figures of `make acq` come from one run
+on a ranking stage that has since been removed, with the loop engine as
+it was before its changes; its throughput run and its long noise-lag run
+were not repeated on that stage, and none of the target has run on the
+design with cell values. The coverage figures come from the runs of one
 `make test` with coverage on, read by the report of `make coverage`.
 
 Layout, from `make pnr` (`doc/layout.rst`). Setup is at the slow corner
@@ -224,16 +224,22 @@ in `doc/test_plan.rst`.
 - The status check at the end of the hardware-loop tests allows a C/N0
   error of 5.5 dB (it was 3 dB), the single-window bound of a window of
   32 updates. That loosens every test that uses it.
-- `make acq` was run once on the ranking stage with the loop engine as it
-  was before its changes, and the whole target has not been run since the
-  merge. On the merged design `acq_handover` was run on seeds 1 to 5 (the
-  runs that `make acq` makes): every satellite was found within one lag
-  and one bin, and the absent satellite's largest value was 3.1 to 3.7
-  times the noise floor. Seeds 1, 2, 3 and 5 pass. Seed 4 fails in
-  tracking: channel 11 reports 41.38 dB-Hz for a 45 dB-Hz signal, past the
-  test's 3 dB, which is the loop engine's C/N0 estimate after one window.
-  The absent satellite's limit (6 times the noise floor) was set for cell
-  values and can hardly fail with ranking values.
+- `make acq` has not been run on the design with cell values, and neither
+  have the top-level acquisition tests of `make test`: the top-level bench
+  could not be built for it in time. The figures of the results table
+  that name `make acq` (the search time, the 100 trials and the
+  throughput run) come from a run on the ranking stage that the design no
+  longer has, with the loop engine as it was before its changes. The
+  register after the sums-bank read was checked against the previous
+  sums pipeline on random frames (every cell and frame marker equal, one
+  cycle later), and the NumPy model's own checks pass
+  (`python3 dv/acq/acq_study.py --quick`). On the merged design with the
+  ranking stage, `acq_handover` on seeds 1 to 5 found every satellite
+  within one lag and one bin. Seed 4 failed in tracking: channel 11
+  reported 41.38 dB-Hz for a 45 dB-Hz signal, past the test's 3 dB, which
+  is the loop engine's C/N0 estimate after one window. The absent
+  satellite's limit of 6 times the noise floor is now a false-alarm bound
+  on cell values (at most 0.83 % of searches, acquisition document).
 - A signal-table write in the two cycles just before a segment START
   cannot be produced from the AXI4-Lite port, so `acq_segment_start_race`
   tests writes from five cycles before the START and during the search.
@@ -266,7 +272,9 @@ in `doc/test_plan.rst`.
 - Synthesis slack before placement is thin: 253 endpoints under 300 ps,
   206 of them the acquisition sums-RAM read into its adder (+191 ps), the
   rest mostly the loop engine's bit-sync count (+42 ps) and MAC operands,
-  on the design before its latest changes (see above).
+  on the design before its latest changes (see above). The sums-bank read
+  is now registered before the adder, which adds one cycle to a search,
+  but that change has not been synthesized.
 - `make netlist-sim` is a directed reset and register test in Icarus on
   the netlist of `make synth` (before the product's join stage). It passes,
   with every control output known after reset, but no top-level test has
