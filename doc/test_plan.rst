@@ -418,9 +418,11 @@ acq_handover_segment   an aided segment search of a 4,092-chip memory code
                        250 ms
 =====================  =======================================================
 
-The long runs gave these figures in one run of ``make acq`` (seed 1). The
-search time runs from the last snapshot sample at the front-end port to
-the rise of ``irq_o[1]``.
+The long runs gave these figures in one run of ``make acq`` (seed 1) on
+an earlier design, before the register after the sums-bank read, and
+``make acq`` has not been run on the current one. The search time runs
+from the last snapshot sample at the front-end port to the rise of
+``irq_o[1]``.
 
 ==================================  ========================================  ==========  ======================
 Figure                              Result                                    Target      Measured by
