@@ -536,8 +536,9 @@ row says it is fixed.
        stage is removed and peaks are cell values again.
      - Fixed. ``make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000
        ACQ_VARIANTS=cell,lag_half,previous_bin`` (acquisition document,
-       peak statistic), the cell alone 96.65 %. ``make acq`` on cell
-       values in the README.
+       peak statistic), the cell alone 96.65 %. ``make acq`` and the
+       top-level acquisition tests have not run on cell values yet
+       (README known issues).
    * - P16
      - The fixed-point trials gain 14 and lose 7 against the cell alone
        (p = 0.19), so the gain that justifies two line banks and a new
@@ -564,5 +565,7 @@ row says it is fixed.
      - Overlap segments by one hypothesis, or carry the edge cells.
        Closed by P15: cells take no neighbour, so a hypothesis at a
        segment boundary is ranked like any other.
-     - Fixed. ``acq_segment`` and ``acq_handover_segment`` (``make
-       test``), bit-exact against the NumPy model.
+     - Fixed in the design and the model (``python3
+       dv/acq/acq_study.py --quick``, segment geometry). Its top-level
+       tests ``acq_segment`` and ``acq_handover_segment`` have not run on
+       cell values yet.
