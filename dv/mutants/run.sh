@@ -13,9 +13,9 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table="$here/mutants.tsv"
 work=${MUTANT_DIR:-/tmp/mgb_mutants}
-# A top-level bench build takes about 6 GB at its peak, so the default
-# number of parallel runs also leaves 7 GB of memory to each.
-mem_jobs=$(awk '/^MemAvailable:/ { print int($2 / (7 * 1048576)) }' /proc/meminfo)
+# A top-level bench build takes about 3 GB at its peak, so the default
+# number of parallel runs also leaves 4 GB of memory to each.
+mem_jobs=$(awk '/^MemAvailable:/ { print int($2 / (4 * 1048576)) }' /proc/meminfo)
 jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 if [ -z "${MUTANT_JOBS:-}" ] && [ "${mem_jobs:-0}" -lt "$jobs" ]; then
   jobs=$(( mem_jobs > 0 ? mem_jobs : 1 ))

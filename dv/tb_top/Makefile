@@ -18,30 +18,24 @@ OBJ := $(BUILD_DIR)/obj
 
 test: build run
 
-# The test sequences are inlined into one very large generated file, which
-# takes over ten minutes at -O2 and can exhaust memory. Files over 4 MB are
-# compiled at -O0 with the generated precompiled header, the rest at -O2,
-# except the run-once setup code of the Slow files, which is compiled at -O0
-# because at -Os its coverage tables took over six minutes.
-# Verilator's gate optimization is off because it took about seven of the
-# seven and a half minutes of verilation on this bench, and the tests run as
-# fast without it.
-VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
-BIG_FLAGS = -I. -I$(VROOT)/include -I$(VROOT)/include/vltstd -I$(ROOT)/dv/model \
-  -DVERILATOR=1 -DVM_COVERAGE=$(if $(strip $(COVERAGE_FLAGS)),1,0) -DVM_SC=0 -DVM_TIMING=1 -DVM_TRACE=0 -DVM_TRACE_FST=0 \
-  -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -DVL_TIME_CONTEXT -faligned-new \
-  -fcf-protection=none -w -fcoroutines -O0 -include Vtb_top__pch.h
+# Every task of the bench carries a no_inline_task metacomment, so each test
+# is compiled as a function of its own instead of being inlined into one
+# very large function. A new task needs the same line. Verilator warns
+# (IMPURE) on such a task because it reads and writes the module's
+# variables. The warning is off because the tasks run as coroutines and the
+# tests give the same verdicts as with the tasks inlined.
+# Verilator's gate optimization is off. On the inlined bench it took most of
+# the verilation time, and the tests run as fast without it.
+# Each compiler process stays under about 1 GB, so BUILD_JOBS compiles run
+# at once, one per core by default.
+BUILD_JOBS ?= $(JOBS)
 
 build:
 	mkdir -p $(OBJ)
-	cd $(ROOT) && $(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && $(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
 	  --x-assign unique --x-initial unique -fno-gate --output-split 20000 --top-module tb_top $(COVERAGE_FLAGS) \
-	  -f dv/tb_top/bench.f -CFLAGS "-O2 -I$(ROOT)/dv/model" --Mdir $(OBJ) -o Vtb_top
-	$(MAKE) -C $(OBJ) -f Vtb_top.mk Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
-	cd $(OBJ) && for f in $$(find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +4M); do \
-	  $(OBJCACHE) c++ $(BIG_FLAGS) -c $$(basename $$f) -o $$(basename $${f%.cpp}).o || exit 1; \
-	done
-	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j 4 OPT_SLOW=-O0
+	  -f dv/tb_top/bench.f -CFLAGS "-I$(ROOT)/dv/model" --Mdir $(OBJ) -o Vtb_top
+	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j $(BUILD_JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 
 run:
 	SEED=$(SEED) TESTS="$(TESTS)" COVERAGE_DIR="$(COVERAGE_DIR)" bash $(ROOT)/dv/tb_top/run_tests.sh $(OBJ)/Vtb_top $(BUILD_DIR)/logs $(JOBS) \

@@ -89,6 +89,7 @@ endfunction
 
 // Starts the model at a block the engine has not reached yet
 task automatic start_stream();
+  /*verilator no_inline_task*/
   longint unsigned first;
   longint unsigned now;
   bit [31:0] status;
@@ -112,6 +113,7 @@ task automatic start_stream();
 endtask
 
 task automatic post_requests(longint unsigned block);
+  /*verilator no_inline_task*/
   host_req_t keep[$];
   foreach (host_reqs[k]) begin
     host_req_t item = host_reqs[k];
@@ -145,6 +147,7 @@ task automatic post_requests(longint unsigned block);
 endtask
 
 task automatic step_block(longint unsigned block);
+  /*verilator no_inline_task*/
   longint unsigned key = block_key(model_epoch, block);
   mgb_block_t blk;
   mgb_block_tag_t tag;
@@ -186,6 +189,7 @@ task automatic step_block(longint unsigned block);
 endtask
 
 task automatic advance_model(longint unsigned done, int unsigned lag);
+  /*verilator no_inline_task*/
   longint unsigned target;
   bit restarted = 1'b0;
   if (!model_started) return;
@@ -279,10 +283,12 @@ endfunction
 
 // ---------------------------------------------------------------- service
 task automatic drain_all();
+  /*verilator no_inline_task*/
   for (int r = 0; r < NumRings; r++) drain_ring(r);
 endtask
 
 task automatic sync_model(int unsigned lag = sync_lag);
+  /*verilator no_inline_task*/
   longint unsigned done;
   bit [31:0] seq_no;
   int unsigned tries = 0;
@@ -317,6 +323,7 @@ event service_round;
 event service_final_done;
 
 task automatic service_loop();
+  /*verilator no_inline_task*/
   forever begin
     wait (service_on || service_final);
     if (service_final) begin
@@ -346,12 +353,14 @@ task automatic service_loop();
 endtask
 
 task automatic run_blocks(longint unsigned blocks);
+  /*verilator no_inline_task*/
   longint unsigned start = last_block_done;
   service_on = 1'b1;
   while (last_block_done < start + blocks) @(service_round);
 endtask
 
 task automatic run_time(real ns);
+  /*verilator no_inline_task*/
   real stop = $realtime + ns;
   service_on = 1'b1;
   while ($realtime < stop) @(service_round);
@@ -359,6 +368,7 @@ endtask
 
 // Stops the service, then runs one final sync with the given lag
 task automatic final_sync(int lag);
+  /*verilator no_inline_task*/
   service_on = 1'b0;
   service_final_lag = lag;
   service_final = 1'b1;
@@ -367,6 +377,7 @@ endtask
 
 // Stops the sample stream, lets every record land and compares the rest
 task automatic finish_stream();
+  /*verilator no_inline_task*/
   longint unsigned done;
   longint unsigned previous;
   int unsigned quiet = 0;
@@ -409,6 +420,7 @@ endfunction
 // ---------------------------------------------------------------- B times of ring slots
 
 task automatic collect_b_times();
+  /*verilator no_inline_task*/
   mgb_axi_burst burst;
   forever begin
     mem.done.get(burst);
@@ -418,6 +430,7 @@ task automatic collect_b_times();
 endtask
 
 task automatic show_engine_state();
+  /*verilator no_inline_task*/
   bit [31:0] v[8];
   for (int r = 0; r < NumRings; r++) begin
     for (int k = 0; k < 8; k++) reg_read(ring_reg(r, 16'(4 * k)), v[k]);

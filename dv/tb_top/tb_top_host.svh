@@ -23,6 +23,7 @@ function automatic void note(string text);
 endfunction
 
 task automatic finish_test();
+  /*verilator no_inline_task*/
   errors += regs.errors;
   if (errors == 0) $display("PASS %s", test_name);
   else $display("FAIL %s (%0d errors)", test_name, errors);
@@ -30,25 +31,30 @@ task automatic finish_test();
 endtask
 
 task automatic core_cycles(int unsigned n);
+  /*verilator no_inline_task*/
   repeat (n) @(posedge clk);
 endtask
 
 task automatic fe_cycles(int unsigned n);
+  /*verilator no_inline_task*/
   repeat (n) @(posedge fe_clk);
 endtask
 
 task automatic wait_ns(real ns);
+  /*verilator no_inline_task*/
   #(ns);
 endtask
 
 // ---------------------------------------------------------------- registers
 task automatic reg_write(bit [15:0] addr, bit [31:0] data, mgb_axil_resp_e expected = AxilOkay,
                          bit [3:0] strobes = 4'hf);
+  /*verilator no_inline_task*/
   regs.write(addr, data, expected, strobes);
 endtask
 
 task automatic reg_read(bit [15:0] addr, output bit [31:0] data,
                         input mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   regs.read(addr, data, expected);
 endtask
 
@@ -61,6 +67,7 @@ function automatic bit [15:0] signal_reg(int entry, bit [15:0] offset);
 endfunction
 
 task automatic read_block_index(output longint unsigned block);
+  /*verilator no_inline_task*/
   bit [31:0] lo;
   bit [31:0] hi;
   reg_read(RegBlockIndexLo, lo);
@@ -69,6 +76,7 @@ task automatic read_block_index(output longint unsigned block);
 endtask
 
 task automatic read_sample_index(output longint unsigned index);
+  /*verilator no_inline_task*/
   bit [31:0] lo;
   bit [31:0] hi;
   reg_read(RegSampleIndexLo, lo);
@@ -80,6 +88,7 @@ endtask
 bit bfm_ready;
 
 task automatic core_reset(real hold_ns = 50.0);
+  /*verilator no_inline_task*/
   rst_n = 1'b0;
   #(hold_ns);
   @(negedge clk);
@@ -87,6 +96,7 @@ task automatic core_reset(real hold_ns = 50.0);
 endtask
 
 task automatic fe_reset(real hold_ns = 100.0);
+  /*verilator no_inline_task*/
   fe_rst_n = 1'b0;
   #(hold_ns);
   @(negedge fe_clk);
@@ -146,6 +156,7 @@ typedef struct {
 ring_state_t rings[NumRings];
 
 task automatic setup_ring(int r, int unsigned size);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   rings[r].base = RingMemBase + 40'(r) * 40'h10_0000;
   rings[r].size = size;
@@ -176,6 +187,7 @@ real b_time_of[bit [39:0]];
 longint unsigned b_cycle_of[bit [39:0]];
 
 task automatic drain_ring(int r);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   int unsigned write_index;
   int unsigned count;
@@ -237,6 +249,7 @@ endfunction
 bit [31:0] irq_seen;
 
 task automatic service_irq();
+  /*verilator no_inline_task*/
   bit [31:0] status;
   reg_read(RegIrqStatus, status);
   irq_seen |= status;
@@ -245,6 +258,7 @@ endtask
 
 // ---------------------------------------------------------------- signals and code memory
 task automatic set_signal(int entry, mgb_signal_t s);
+  /*verilator no_inline_task*/
   reg_write(signal_reg(entry, SigCtrl), {23'd0, s.boc_cos, s.boc_k, 3'd0, s.mem_code});
   reg_write(signal_reg(entry, SigLength), 32'(s.code_length));
   reg_write(signal_reg(entry, SigLfsr1Length), 32'(s.lfsr1_length));
@@ -268,6 +282,7 @@ function automatic mgb_signal_t ca_signal();
 endfunction
 
 task automatic code_mem_write(int word, bit [31:0] data, bit [3:0] strobes = 4'hf);
+  /*verilator no_inline_task*/
   reg_write(RegCodeMemBase + 16'(4 * word), data, AxilOkay, strobes);
   model.code_write(word, data, strobes);
 endtask
@@ -291,6 +306,7 @@ function automatic mgb_chan_cfg_t make_cfg(int signal, int periods, logic [31:0]
 endfunction
 
 task automatic stage_commit(mgb_commit_req_t req);
+  /*verilator no_inline_task*/
   bit [255:0] words;
   words = 256'(req.cfg);
   for (int k = 0; k < 8; k++) reg_write(RegStageCfg + 16'(4 * k), words[32*k+:32]);
@@ -336,6 +352,7 @@ longint unsigned last_block_done;
 // Requests take effect from block last_done + 2 on at the latest, so the
 // model posts them just before that block.
 task automatic commit_channel(mgb_commit_req_t req, mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   host_req_t item;
   longint unsigned done;
   stage_commit(req);
@@ -354,6 +371,7 @@ task automatic commit_channel(mgb_commit_req_t req, mgb_axil_resp_e expected = A
 endtask
 
 task automatic cancel_commit(int channel);
+  /*verilator no_inline_task*/
   host_req_t item;
   longint unsigned done;
   read_block_index(done);
@@ -370,6 +388,7 @@ endtask
 task automatic issue_command(int channel, logic [31:0] carrier_rate, logic [31:0] code_rate,
                              longint unsigned target, bit next_visit = 1'b0,
                              mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   host_req_t item;
   longint unsigned done;
   reg_write(RegCmdCarrierRate, carrier_rate);
@@ -394,6 +413,7 @@ endtask
 
 task automatic set_epochs(bit enable, longint unsigned start, int unsigned period,
                           mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   host_req_t item;
   longint unsigned done;
   reg_write(RegEpochStartLo, start[31:0]);
@@ -416,6 +436,7 @@ int unsigned ring_size_of[NumRings] = '{1024, 1024, 1024, 0};
 
 // a ring of size zero is left disabled
 task automatic init_engine();
+  /*verilator no_inline_task*/
   for (int r = 0; r < NumRings; r++) if (ring_size_of[r] != 0) setup_ring(r, ring_size_of[r]);
   reg_write(RegIrqEnable, 32'h7fff_ffff);
 endtask

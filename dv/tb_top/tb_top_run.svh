@@ -1,6 +1,7 @@
 // Test dispatch
 
 task automatic run_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "track_sw_loops": test_track_sw_loops();
     "latch_one_index": test_latch_one_index();

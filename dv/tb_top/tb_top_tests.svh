@@ -4,6 +4,7 @@
 real fs_model;
 
 task automatic select_front_end(bit fast);
+  /*verilator no_inline_task*/
   fast_fe = fast;
   fe_half = fast ? FastFeHalfNs : FullFeHalfNs;
   fe_handle = fast ? u_fe_fast.handle : u_fe_full.handle;
@@ -13,6 +14,7 @@ task automatic select_front_end(bit fast);
 endtask
 
 task automatic bring_up(bit fast);
+  /*verilator no_inline_task*/
   select_front_end(fast);
   rst_n = 1'b0;
   fe_rst_n = 1'b0;
@@ -84,6 +86,7 @@ endfunction
 task automatic commit_ca(int channel, int sat, int prn, longint unsigned target, real freq_error = 0.0,
                          real code_error = 0.0, real phase_error = 0.0, int periods = 1,
                          bit start = 1'b1, mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   req = '0;
   req.op = CommitAdd;
@@ -119,6 +122,7 @@ function automatic real acc_of(logic [31:0] v);
 endfunction
 
 task automatic loop_update();
+  /*verilator no_inline_task*/
   while (seen_dumps.size() > 0) begin
     mgb_record_t rec = seen_dumps.pop_front();
     int c = int'(rec.header.channel);
@@ -158,6 +162,7 @@ endtask
 
 task automatic issue_command_ahead(int channel, logic [31:0] carrier_rate, logic [31:0] code_rate,
                                    int unsigned ahead);
+  /*verilator no_inline_task*/
   longint unsigned done;
   read_block_index(done);
   issue_command(channel, carrier_rate, code_rate, done + ahead);
@@ -198,11 +203,13 @@ function automatic void check_lock(mgb_record_t rec);
 endfunction
 
 task automatic check_lock_records();
+  /*verilator no_inline_task*/
   while (seen_meas.size() > 0) check_lock(seen_meas.pop_front());
 endtask
 
 // ---------------------------------------------------------------- tests
 task automatic test_track_sw_loops();
+  /*verilator no_inline_task*/
   int prns[6] = '{3, 7, 12, 19, 25, 31};
   real dopplers[6] = '{-2650.0, 1210.0, 3340.0, -480.0, 95.0, -3905.0};
   longint unsigned target;
@@ -239,6 +246,7 @@ endtask
 
 // ---------------------------------------------------------------- commit helpers
 task automatic wait_commit_room();
+  /*verilator no_inline_task*/
   bit [31:0] used;
   int unsigned tries = 0;
   do begin
@@ -267,6 +275,7 @@ endfunction
 // C/A channel whose first code epoch falls on epoch_sample
 task automatic commit_ca_epoch(int channel, int prn, longint unsigned target, longint unsigned epoch_sample,
                                real doppler, int periods = 1, bit start = 1'b1);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   req = '0;
   req.op = CommitAdd;
@@ -288,6 +297,7 @@ endtask
 // Every channel on one block: all code epochs within one block, the boundary
 // of each channel on its own sample of block epoch_block
 task automatic commit_all_one_block(int channels, longint unsigned epoch_block, int first_offset = 200);
+  /*verilator no_inline_task*/
   int prns[8] = '{1, 4, 9, 13, 17, 22, 27, 30};
   for (int c = 0; c < channels; c++) begin
     longint unsigned done;
@@ -299,6 +309,7 @@ task automatic commit_all_one_block(int channels, longint unsigned epoch_block, 
 endtask
 
 task automatic wait_channels_enabled(int channels);
+  /*verilator no_inline_task*/
   bit [31:0] lo, hi;
   int unsigned tries = 0;
   bit [63:0] want = channels >= 64 ? '1 : (64'd1 << channels) - 1;
@@ -312,6 +323,7 @@ task automatic wait_channels_enabled(int channels);
 endtask
 
 task automatic expect_counter(bit [15:0] addr, string name, bit nonzero);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   reg_read(addr, value);
   if (nonzero) expect_true(value != 0, $sformatf("%s is zero", name));
@@ -319,6 +331,7 @@ task automatic expect_counter(bit [15:0] addr, string name, bit nonzero);
 endtask
 
 task automatic add_ca_sats(int count, real cn0 = 45.0);
+  /*verilator no_inline_task*/
   int prns[8] = '{1, 4, 9, 13, 17, 22, 27, 30};
   for (int k = 0; k < count; k++)
     add_ca_sat(k, prns[k % 8], -3100.0 + 830.0 * k, cn0, 13.0 + 117.0 * k, 0.0);
@@ -345,6 +358,7 @@ function automatic void count_epoch_records();
 endfunction
 
 task automatic test_latch_one_index();
+  /*verilator no_inline_task*/
   longint unsigned done;
   longint unsigned start;
   int unsigned epochs = 0;
@@ -427,6 +441,7 @@ function automatic void check_phases();
 endfunction
 
 task automatic test_conservation_long();
+  /*verilator no_inline_task*/
   longint unsigned done;
   longint unsigned blocks = test_blocks(320);
   int channels = 12;
@@ -493,6 +508,7 @@ endtask
 // visited back to back, so the spacing of BLOCK_INDEX steps during the
 // catch-up is the visit time of a full block.
 task automatic measure_block_cycles(output longint unsigned worst, output longint unsigned best);
+  /*verilator no_inline_task*/
   longint unsigned done, now;
   longint unsigned last_cycle;
   int unsigned steps = 0;
@@ -520,6 +536,7 @@ task automatic measure_block_cycles(output longint unsigned worst, output longin
 endtask
 
 task automatic test_full_load_64();
+  /*verilator no_inline_task*/
   longint unsigned done;
   longint unsigned worst, best;
   longint unsigned blocks = test_blocks(180);
@@ -547,6 +564,7 @@ endtask
 
 // ---------------------------------------------------------------- record latency
 task automatic test_record_latency();
+  /*verilator no_inline_task*/
   longint unsigned done;
   longint unsigned epoch_sample;
   real epoch_time = 0.0;

@@ -4,6 +4,7 @@
 task automatic commit_signal(int channel, int entry, int unsigned length, bit [31:0] rate, real doppler,
                              longint unsigned target, logic [31:0] init1, logic [31:0] init2,
                              int periods, int mem_base = 0, int code_index = 5);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   req = '0;
   req.op = CommitAdd;
@@ -23,6 +24,7 @@ task automatic commit_signal(int channel, int entry, int unsigned length, bit [3
 endtask
 
 task automatic test_codes();
+  /*verilator no_inline_task*/
   mgb_signal_t s;
   longint unsigned done;
   int unsigned mem_words = 4096 / 32;
@@ -118,6 +120,7 @@ endtask
 // Code epochs on lane 0, between lanes and on the last sample of a block,
 // also in the commit block itself, with measurement epochs on the same samples
 task automatic test_corner_epoch_edge();
+  /*verilator no_inline_task*/
   longint unsigned done, base;
   int offsets[8] = '{511, 0, 8 * 17 + 5, 8 * 40, 7, 8 * 63, 8 * 63 + 7, 255};
   select_front_end(1'b1);
@@ -142,6 +145,7 @@ endtask
 
 // Rate updates in blocks holding epochs and boundaries
 task automatic test_corner_rate_epoch();
+  /*verilator no_inline_task*/
   longint unsigned done, now;
   select_front_end(1'b1);
   add_ca_sats(4);
@@ -169,6 +173,7 @@ endtask
 bit commit_late_at[longint unsigned];
 
 task automatic test_corner_prn_reprogram();
+  /*verilator no_inline_task*/
   longint unsigned done;
   select_front_end(1'b1);
   add_ca_sats(6);
@@ -238,6 +243,7 @@ endfunction
 // The first block after each disturbance was stepped ready with all 64 words,
 // and every channel has a dump over it, compared with the model like all others
 task automatic check_first_whole(int channels);
+  /*verilator no_inline_task*/
   foreach (first_whole[k]) begin
     longint unsigned b;
     bit [63:0] covered;
@@ -254,6 +260,7 @@ task automatic check_first_whole(int channels);
 endtask
 
 task automatic expect_counter_range(bit [15:0] addr, string name, longint unsigned low, longint unsigned high);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   reg_read(addr, value);
   expect_true(value >= low && value <= high,
@@ -271,6 +278,7 @@ endtask
 // reaches the writer through two synchronizer flops. Sample counts are read
 // at a clock edge and may be one behind, which the bounds include.
 task automatic stall_core(longint unsigned start_word, longint unsigned restart_word);
+  /*verilator no_inline_task*/
   longint unsigned n0, n1;
   longint unsigned d0_low, d0_high, d1_low, d1_high;
   while (fe_samples() < 8 * start_word + 4) @(posedge fe_clk);
@@ -293,6 +301,7 @@ endtask
 // exactly the blocks that hold dropped words: one block, two blocks, a start
 // edge and an end edge on a block boundary.
 task automatic test_corner_fe_overflow();
+  /*verilator no_inline_task*/
   longint unsigned done, base;
   longint unsigned words[5][2] = '{'{20, 22}, '{10, 40}, '{10, 85}, '{60, 140}, '{20, 128}};
   select_front_end(1'b1);
@@ -332,6 +341,7 @@ endtask
 // is released after one block of four visits (about 350 cycles), while its
 // first word arrives about 800 cycles after the clear, so it must be whole.
 task automatic test_corner_ring_overflow();
+  /*verilator no_inline_task*/
   longint unsigned done, stopped_at, clear_block, now;
   bit [31:0] status;
   int unsigned tries = 0;
@@ -375,6 +385,7 @@ endtask
 
 // Data-bit transitions inside 4 ms and 10 ms integrations
 task automatic test_corner_data_bit();
+  /*verilator no_inline_task*/
   longint unsigned done;
   int straddled = 0;
   select_front_end(1'b1);

@@ -36,6 +36,7 @@ always @(negedge fe_clk) begin
 end
 
 task automatic program_pulse(longint unsigned target, int unsigned width, int unsigned period, bit enable);
+  /*verilator no_inline_task*/
   bit [31:0] ctrl;
   int unsigned tries = 0;
   do begin
@@ -60,6 +61,7 @@ endtask
 
 // ---------------------------------------------------------------- time marks
 task automatic one_mark(real delay_ns, output longint unsigned low, output longint unsigned high);
+  /*verilator no_inline_task*/
   longint unsigned counts[5];
   #(delay_ns);
   time_mark = 1'b1;
@@ -75,6 +77,7 @@ task automatic one_mark(real delay_ns, output longint unsigned low, output longi
 endtask
 
 task automatic test_time_mark_pulse();
+  /*verilator no_inline_task*/
   bit [31:0] lo, hi, count, count_before, overruns;
   longint unsigned low, high, captured;
   select_front_end(1'b1);
@@ -145,6 +148,7 @@ endtask
 
 // ---------------------------------------------------------------- checker restart after a core reset
 task automatic restart_checker();
+  /*verilator no_inline_task*/
   model.reset();
   model_started = 1'b0;
   host_reqs.delete();
@@ -162,6 +166,7 @@ task automatic restart_checker();
 endtask
 
 task automatic start_channels(int count, int periods = 1);
+  /*verilator no_inline_task*/
   longint unsigned done;
   read_block_index(done);
   for (int c = 0; c < count; c++) commit_ca(c, c, 1 + 4 * c, done + 4, 0.0, 0.0, 0.0, periods);
@@ -172,6 +177,7 @@ endtask
 
 // The first register access after the core reset starts at the first cycle
 task automatic core_reset_and_restart(real hold_ns, int channels);
+  /*verilator no_inline_task*/
   longint unsigned previous, later;
   bit [31:0] value;
   read_sample_index(previous);
@@ -196,6 +202,7 @@ endtask
 
 // ---------------------------------------------------------------- resets
 task automatic test_reset_fe_alone();
+  /*verilator no_inline_task*/
   longint unsigned done;
   bit [31:0] lo;
   select_front_end(1'b1);
@@ -224,6 +231,7 @@ task automatic test_reset_fe_alone();
 endtask
 
 task automatic test_reset_core_alone();
+  /*verilator no_inline_task*/
   select_front_end(1'b1);
   add_ca_sats(4);
   bring_up(1'b1);
@@ -236,6 +244,7 @@ endtask
 
 // R6: front-end reset with commits, commands and the epoch schedule pending
 task automatic test_fe_reset_pending();
+  /*verilator no_inline_task*/
   longint unsigned done;
   bit [31:0] lo;
   select_front_end(1'b1);
@@ -269,6 +278,7 @@ endtask
 
 // R7: core reset in mid-burst and mid AXI4-Lite access
 task automatic test_core_reset_traffic();
+  /*verilator no_inline_task*/
   int unsigned aborted_before;
   int unsigned tries = 0;
   select_front_end(1'b1);
@@ -316,6 +326,7 @@ endtask
 
 // Quiesce with STOP and IDLE, reset, resume
 task automatic test_quiesce_reset();
+  /*verilator no_inline_task*/
   bit [31:0] status;
   int unsigned tries = 0;
   select_front_end(1'b1);
@@ -341,6 +352,7 @@ endtask
 
 // Pulse settings survive a core reset
 task automatic test_core_reset_pulse();
+  /*verilator no_inline_task*/
   select_front_end(1'b1);
   bring_up(1'b1);
   program_pulse(fe_samples() + 1500, 9, 700, 1'b1);
@@ -358,6 +370,7 @@ endtask
 bit hold_ring[NumRings];
 
 task automatic test_ring_full();
+  /*verilator no_inline_task*/
   bit [31:0] drops;
   select_front_end(1'b1);
   add_ca_sats(6);
@@ -382,6 +395,7 @@ task automatic test_ring_full();
 endtask
 
 task automatic test_queue_full();
+  /*verilator no_inline_task*/
   bit [31:0] drops;
   longint unsigned done;
   select_front_end(1'b0);
@@ -408,6 +422,7 @@ task automatic test_queue_full();
 endtask
 
 task automatic test_error_response();
+  /*verilator no_inline_task*/
   bit [31:0] ctrl;
   mgb_axil_resp_e resp;
   select_front_end(1'b1);
@@ -443,6 +458,7 @@ task automatic test_error_response();
 endtask
 
 task automatic test_backpressure();
+  /*verilator no_inline_task*/
   select_front_end(1'b1);
   add_ca_sats(6);
   void'(mem.set_latency(1, 480));
@@ -465,6 +481,7 @@ typedef struct {
 } rw_reg_t;
 
 task automatic check_rw(bit [15:0] addr, bit [31:0] mask, bit [31:0] value);
+  /*verilator no_inline_task*/
   bit [31:0] got;
   reg_write(addr, value);
   reg_read(addr, got);
@@ -473,6 +490,7 @@ task automatic check_rw(bit [15:0] addr, bit [31:0] mask, bit [31:0] value);
 endtask
 
 task automatic test_registers();
+  /*verilator no_inline_task*/
   rw_reg_t rw[$];
   bit [15:0] ro[$];
   bit [15:0] unmapped[$];

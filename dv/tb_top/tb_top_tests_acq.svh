@@ -136,6 +136,7 @@ function automatic void acq_pull_events();
 endfunction
 
 task automatic acq_drain_events();
+  /*verilator no_inline_task*/
   drain_ring(2);
   acq_pull_events();
 endtask
@@ -172,6 +173,7 @@ endfunction
 // Without enabled channels the front end may run faster than real time. The
 // fast clock gives a word every 16 core cycles, twice the capture's minimum.
 task automatic acq_bring_up(bit fast);
+  /*verilator no_inline_task*/
   select_front_end(1'b0);
   if (fast) fe_half = AcqFastFeHalfNs;
   rst_n = 1'b0;
@@ -191,6 +193,7 @@ endtask
 // A C/A satellite whose code phase at sample 512 * block is phase chips
 task automatic acq_place_sat(int sat, int prn, real doppler, real cn0, longint unsigned block, real phase,
                              real carrier = 0.3);
+  /*verilator no_inline_task*/
   truth_t t;
   real start;
   void'(mgb_fe_sat_ca(fe_handle, sat, prn));
@@ -211,6 +214,7 @@ endfunction
 
 // ---------------------------------------------------------------- capture
 task automatic acq_arm(longint unsigned block, mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   acq_block = block;
   reg_write(AcqCaptureBlockLo, block[31:0]);
   reg_write(AcqCaptureBlockHi, 32'(block[54:32]));
@@ -225,6 +229,7 @@ task automatic acq_arm(longint unsigned block, mgb_axil_resp_e expected = AxilOk
 endtask
 
 task automatic acq_wait_collect();
+  /*verilator no_inline_task*/
   int unsigned tries = 0;
   while (acq_collect && tries < 10000) begin
     core_cycles(100);
@@ -237,11 +242,13 @@ task automatic acq_wait_collect();
 endtask
 
 task automatic acq_read_status(output bit [31:0] status);
+  /*verilator no_inline_task*/
   reg_read(AcqStatusReg, status);
 endtask
 
 // Waits until no capture is armed or running and returns the outcome
 task automatic acq_wait_capture(output int outcome);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   int unsigned tries = 0;
   do begin
@@ -255,6 +262,7 @@ task automatic acq_wait_capture(output int outcome);
 endtask
 
 task automatic acq_capture(longint unsigned block);
+  /*verilator no_inline_task*/
   int outcome;
   bit [31:0] lo, hi, status;
   acq_arm(block);
@@ -272,6 +280,7 @@ endtask
 
 // ---------------------------------------------------------------- search
 task automatic acq_program(int prns[$]);
+  /*verilator no_inline_task*/
   acq_prns = prns;
   foreach (prns[k]) begin
     reg_write(AcqCodeSelect, 32'(k));
@@ -289,6 +298,7 @@ endtask
 longint unsigned acq_start_cycle;
 
 task automatic acq_start(mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   reg_write(RegIrqStatus, 32'h1 << AcqIrqBit);
   acq_done_cycle = 0;
   acq_start_cycle = core_cycle;
@@ -297,6 +307,7 @@ task automatic acq_start(mgb_axil_resp_e expected = AxilOkay);
 endtask
 
 task automatic acq_wait_search(output bit [31:0] status);
+  /*verilator no_inline_task*/
   int unsigned tries = 0;
   do begin
     core_cycles(5000);
@@ -312,6 +323,7 @@ string acq_script;
 string acq_dir = "/tmp";
 
 task automatic acq_find_script();
+  /*verilator no_inline_task*/
   string candidates[3] = '{"dv/acq/acq_expect.py", "../acq/acq_expect.py", "../../dv/acq/acq_expect.py"};
   void'($value$plusargs("acq_dir=%s", acq_dir));
   if ($value$plusargs("acq_script=%s", acq_script)) return;
@@ -327,6 +339,7 @@ endtask
 // Writes the snapshot samples and the search settings, runs the NumPy model
 // on them and reads one result per code
 task automatic acq_expected(output acq_result_t want[$]);
+  /*verilator no_inline_task*/
   string base, case_path, result_path;
   int fd, status, seed;
   want.delete();
@@ -383,6 +396,7 @@ endtask
 
 // ---------------------------------------------------------------- result checks
 task automatic acq_read_result(int code, output acq_result_t r, output bit last);
+  /*verilator no_inline_task*/
   bit [31:0] info, value, cell_word;
   reg_write(AcqResultSelect, 32'(code));
   reg_read(AcqResultInfo, info);
@@ -430,6 +444,7 @@ int unsigned acq_codes_matched;
 // Compares the result registers of codes 0 to finished - 1 with the model,
 // then the result events and the search-ended event
 task automatic acq_check(acq_result_t want[$], int finished, bit aborted, string what);
+  /*verilator no_inline_task*/
   bit [31:0] cycles;
   mgb_record_t ended;
   for (int k = 0; k < acq_prns.size(); k++) begin
@@ -477,6 +492,7 @@ endfunction
 
 // Capture, search and compare everything with the model
 task automatic acq_run_search(longint unsigned block, int prns[$], output acq_result_t want[$], input string what);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   acq_capture(block);
   acq_program(prns);
@@ -493,6 +509,7 @@ endtask
 // ---------------------------------------------------------------- tests
 // Three satellites, four codes and seven bins, every field against the model
 task automatic test_acq_search_small();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   string text;
@@ -520,6 +537,7 @@ endtask
 // with +acq_codes=32. The CI run holds the share of the 30 ms that its codes
 // take of the full search.
 task automatic test_acq_cycles();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block, search_cycles, total;
   bit [31:0] status, register_cycles;
@@ -559,6 +577,7 @@ endtask
 // after it and leaves no snapshot to search. A late arm and a cancel are refused or end
 // quietly, and a new capture then works.
 task automatic test_acq_capture_lost();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block, late_block, word;
   bit [31:0] status;
@@ -628,6 +647,7 @@ endtask
 // capture is armed and while a search runs. The running search must not
 // notice them.
 task automatic test_acq_busy();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   bit [31:0] status;
@@ -687,6 +707,7 @@ endtask
 // ABORT after the first code: the finished code keeps its result and
 // event, the others are not marked, and a new search runs whole
 task automatic test_acq_abort();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   bit [31:0] status;
@@ -734,6 +755,7 @@ endtask
 
 // Noise alone: results bit-exact, and no peak far above the floor
 task automatic test_acq_no_signal();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   acq_bring_up(1'b1);
   acq_find_script();
@@ -756,6 +778,7 @@ endtask
 // Satellites in the first and last bins of the standard search and just
 // inside them
 task automatic test_acq_doppler_edges();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   string text;
@@ -781,6 +804,7 @@ endtask
 // Code epochs on point 0, on point 2,047 and halfway between them, where
 // the cluster straddles the wrap and only one cell of it may be reported
 task automatic test_acq_phase_edges();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   string text;
@@ -835,6 +859,7 @@ endfunction
 // trial and the count come from +acq_first and +acq_trials. A trial takes
 // about 0.7 M samples, so a run of 20 stays below sample 2^24.
 task automatic test_acq_detect();
+  /*verilator no_inline_task*/
   int trials = 3;
   int first = 0;
   int seed = 1;
@@ -897,6 +922,7 @@ endtask
 // search run. CI searches two codes; +long searches all 32, which keeps the
 // search running for more than 20 ms of signal.
 task automatic test_acq_throughput();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned done, block;
   bit [31:0] status;
@@ -965,6 +991,7 @@ endtask
 // may complete, and then its snapshot must hold exactly the samples fed to
 // the engine. If it aborts instead, it must report the word that ended it.
 task automatic test_acq_capture_busy();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block, word;
   bit [31:0] status, slot_busy;
@@ -1016,6 +1043,7 @@ endtask
 // front-end reset at 40.96 Msps. The front end runs at 960 MHz up to there,
 // which no channel could follow, and then slows down for the capture.
 task automatic test_acq_index_wide();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   acq_bring_up(1'b1);
@@ -1036,6 +1064,7 @@ endtask
 
 // A capture armed after a front-end reset, on the restarted sample index
 task automatic test_acq_fe_restart();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   acq_bring_up(1'b1);

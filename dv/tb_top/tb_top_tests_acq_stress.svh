@@ -7,6 +7,7 @@
 task automatic stress_two_writes(bit [15:0] first_addr, bit [31:0] first_data, bit [15:0] second_addr,
                                  bit [31:0] second_data, int unsigned gap, output bit [1:0] first_resp,
                                  output bit [1:0] second_resp, output int unsigned second_taken);
+  /*verilator no_inline_task*/
   bit aw_fire, w_fire, b_fire, second_on;
   int unsigned aw_count, w_count, b_count, cycle, countdown;
   bit countdown_on;
@@ -166,6 +167,7 @@ endfunction
 
 // The aborted capture's status, refused START and event against a prediction
 task automatic stress_check_abort(stress_prediction_t p, int outcome, string what);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   mgb_record_t rec;
   longint unsigned word;
@@ -194,6 +196,7 @@ endtask
 
 // A capture that the word stream ends on a gap
 task automatic stress_expect_gap(longint unsigned block, int outcome, string what);
+  /*verilator no_inline_task*/
   stress_prediction_t p = stress_predict(64 * block, 64 * block + 1024 * acq_decimation - 1);
   expect_true(p.outcome == AcqOutcomeGap, $sformatf("%s: the stall gave no gap that the capture FIFO takes (%s)", what,
                                                     p.text));
@@ -205,6 +208,7 @@ endtask
 // four core cycles a word, with no word lost, then the burst in which the
 // crossing releases its FIFO after a core-clock stall inside the snapshot
 task automatic test_acq_capture_too_fast();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   stress_prediction_t p;
@@ -246,6 +250,7 @@ endtask
 // ---------------------------------------------------------------- snapshot ring under faults
 // Collects the snapshot with the tracking service running
 task automatic stress_capture_under_load(output longint unsigned block);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   int unsigned rounds = 0;
   block = acq_next_block(6);
@@ -264,6 +269,7 @@ endtask
 
 // D = 1 at the fast front end's 2.048 Msps, so a capture takes 16 blocks
 task automatic stress_tracking_bring_up(int channels);
+  /*verilator no_inline_task*/
   select_front_end(1'b1);
   add_ca_sats(channels);
   bring_up(1'b1);
@@ -277,11 +283,13 @@ task automatic stress_tracking_bring_up(int channels);
 endtask
 
 task automatic stress_ring3(bit [15:0] offset, output bit [31:0] value);
+  /*verilator no_inline_task*/
   reg_read(ring_reg(DumpRing, offset), value);
 endtask
 
 // Tracking records after the service stopped, all matched and none dropped
 task automatic stress_tracking_clean(string what);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   for (int r = 0; r < 3; r++) begin
     reg_read(ring_reg(r, RingDrops), value);
@@ -299,6 +307,7 @@ localparam int StressWritten = 40;
 // Records already issued behind it are answered OKAY but count as not
 // written. Then DUMP and START in back-to-back writes in both orders.
 task automatic test_acq_dump_error();
+  /*verilator no_inline_task*/
   longint unsigned block;
   byte unsigned formula[];
   byte unsigned image[];
@@ -426,6 +435,7 @@ endtask
 // reset during a dump after the tracking path was quiesced, which ends the
 // dump with no event
 task automatic test_acq_dump_resets();
+  /*verilator no_inline_task*/
   longint unsigned block;
   byte unsigned formula[];
   byte unsigned image[];
@@ -589,6 +599,7 @@ real stress_dump_end[$];
 // Dumps back to back; records may be dropped when the record queue is full,
 // and every dump must account for all 128
 task automatic stress_dump_driver(longint unsigned block, byte unsigned formula[]);
+  /*verilator no_inline_task*/
   bit [31:0] status, first, value, drops_before, drops_after, sequence_before;
   mgb_record_t rec;
   while (!stress_driver_stop) begin
@@ -638,6 +649,7 @@ localparam int StressEpochBlocks = 4;
 // is in memory, bit-exact, or counted in DROPS, and every epoch's 64
 // measurement records reach memory within 50 us of the epoch sample.
 task automatic test_acq_dump_slow_axi();
+  /*verilator no_inline_task*/
   longint unsigned done_first, block, epoch_sample, first_epoch_block, last_epoch_block;
   byte unsigned formula[];
   bit [31:0] start_sequence[NumRings];
@@ -785,6 +797,7 @@ endfunction
 localparam int StressNearLags = 4;
 
 task automatic test_acq_noise_lags();
+  /*verilator no_inline_task*/
   int snapshots = 1;
   int bin_count = 3;
   int prns[$];
@@ -894,6 +907,7 @@ endfunction
 
 // Model result of the segment search with this length and window
 task automatic race_model(int length, int window, output acq_result_t want);
+  /*verilator no_inline_task*/
   acq_result_t results[$];
   seg_codes = '{seg_memory_code(RaceSignal, RaceBase, length)};
   seg_window_index = 24'(window);
@@ -906,6 +920,7 @@ task automatic race_model(int length, int window, output acq_result_t want);
 endtask
 
 task automatic race_trial(race_case_t c, int gap, string what);
+  /*verilator no_inline_task*/
   bit [1:0] first_resp, second_resp;
   bit [31:0] status;
   int unsigned taken;
@@ -965,6 +980,7 @@ task automatic race_trial(race_case_t c, int gap, string what);
 endtask
 
 task automatic test_acq_segment_start_race();
+  /*verilator no_inline_task*/
   longint unsigned block;
   race_case_t cases[$];
   race_case_t c;

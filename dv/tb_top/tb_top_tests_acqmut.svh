@@ -9,6 +9,7 @@ localparam bit [15:0] AcqWindowFraction = 16'h0B34;
 // its search-ended event.
 task automatic acq_segment_try(int codes, int segments, int signal, int unsigned window_chip,
                                mgb_axil_resp_e expected, string what);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   bit [31:0] cycles;
   mgb_record_t ended;
@@ -46,6 +47,7 @@ endtask
 // Capture a snapshot and load three signals: a memory code of 4,092 chips,
 // one of 2,047 chips and an LFSR code of 4,092 chips
 task automatic acq_segment_setup();
+  /*verilator no_inline_task*/
   mgb_signal_t memory_code;
   mgb_signal_t short_code;
   mgb_signal_t lfsr_code;
@@ -77,6 +79,7 @@ endtask
 // 63, code 0 on a memory code of at least 2,048 chips, the chip index of Q
 // below its length
 task automatic test_acq_segment_refused();
+  /*verilator no_inline_task*/
   acq_segment_setup();
   acq_segment_try(1, 0, 1, 0, AxilSlvErr, "G zero");
   acq_segment_try(2, 1, 1, 0, AxilSlvErr, "two codes");
@@ -92,6 +95,7 @@ endtask
 // The same rules just kept. Each search is aborted at once except the
 // last, which runs to its end.
 task automatic test_acq_segment_accepted();
+  /*verilator no_inline_task*/
   bit [31:0] status;
   bit [31:0] info;
   bit [31:0] cycles;

@@ -62,6 +62,7 @@ real sweep_dopplers[8] = '{-3500.0, 2700.0, -1900.0, 1600.0, -2400.0, 3200.0, -3
 task automatic commit_offset(int channel, int sat, int prn, int periods, int offset, int profile,
                              longint unsigned target, real freq_error = 1.0, real code_error = 0.03,
                              real phase_error = 0.02);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   truth_t t = truth_at(sat, 512 * target);
   longint unsigned next_epoch = longint'($ceil(t.chips / 1023.0));
@@ -112,6 +113,7 @@ endfunction
 
 // Runs a set of cases, one channel each, on separate satellites
 task automatic run_cn0_cases(cn0_case_t cases[$], int windows, int unsigned seed_offset = 0);
+  /*verilator no_inline_task*/
   longint unsigned done, target, settle, span = 0;
   int slots[int];
   int next_slot = 0;
@@ -254,6 +256,7 @@ endfunction
 // realigning command on, the bit edges are boundaries, and the data bits
 // must equal the transmitted ones.
 task automatic run_realign(int periods, int profile, real cn0);
+  /*verilator no_inline_task*/
   longint unsigned done, target;
   int aligns[int];
   longint unsigned align_at[int];
@@ -326,10 +329,12 @@ function automatic void check_edges_on_boundaries(int c, int sat, int periods);
 endfunction
 
 task automatic test_realign_four();
+  /*verilator no_inline_task*/
   run_realign(4, ProfileFour, 45.0);
 endtask
 
 task automatic test_realign_five();
+  /*verilator no_inline_task*/
   run_realign(5, ProfileFive, 45.0);
 endtask
 
@@ -337,6 +342,7 @@ endtask
 // A short mix for CI: every C/N0 and integration length up to 10 periods,
 // static and dynamic Doppler alternating, at least one window each
 task automatic test_cn0_short();
+  /*verilator no_inline_task*/
   cn0_case_t cases[$];
   cases.push_back('{30.0, 2, 1'b1});
   cases.push_back('{35.0, 10, 1'b0});
@@ -350,6 +356,7 @@ endtask
 // (cn0_sweep_<periods> static, cn0_sweep_<periods>d dynamic), every C/N0
 // from 30 to 50 dB-Hz, 8 windows each unless +cn0_windows=N
 task automatic test_cn0_sweep(int periods, bit dynamic);
+  /*verilator no_inline_task*/
   cn0_case_t cases[$];
   int windows = 8;
   void'($value$plusargs("cn0_windows=%d", windows));
@@ -370,6 +377,7 @@ endfunction
 
 // Tests of this file whose names carry their parameters
 task automatic run_sweep_test(string name, output bit found);
+  /*verilator no_inline_task*/
   int periods;
   bit dynamic;
   bit third;
@@ -388,6 +396,7 @@ endtask
 // 500 ms after the return, keep bit sync and decode the data bits, which may
 // come back complemented (the Costas ambiguity).
 task automatic test_lock_recovery();
+  /*verilator no_inline_task*/
   longint unsigned done, target, gone, back[2];
   int outage[2] = '{100, 400};
   select_front_end(1'b1);
@@ -526,6 +535,7 @@ bit              pull_switched[MaxChannels];
 // holds the DLL's last correction, noise included, which would stay in the
 // new loop's code integrator.
 task automatic commit_from_meas(mgb_record_t m, int prn, int profile, longint unsigned target);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   longint unsigned span = 64'd1023 << 32;
   longint unsigned distance = 512 * target - m.beat1;
@@ -554,6 +564,7 @@ task automatic commit_from_meas(mgb_record_t m, int prn, int profile, longint un
 endtask
 
 task automatic run_pull_sweep(pull_case_t cases[$], real cn0 = 40.0);
+  /*verilator no_inline_task*/
   longint unsigned done, target, stop;
   int next_meas = 0;
   loop_design_t d;
@@ -650,6 +661,7 @@ endfunction
 // Short set for CI: both PLL orders from both edges of the half bin and of
 // the half chip
 task automatic test_pull_in_sweep_short();
+  /*verilator no_inline_task*/
   pull_case_t cases[$];
   cases.push_back('{250.0, 0.5, 1'b0});
   cases.push_back('{-250.0, -0.5, 1'b0});
@@ -676,6 +688,7 @@ function automatic bit parse_pull_sweep(string name, output bit third, output re
 endfunction
 
 task automatic test_pull_in_sweep(bit third, real cerr);
+  /*verilator no_inline_task*/
   pull_case_t cases[$];
   for (int k = 0; k < 5; k++) cases.push_back('{-250.0 + 125.0 * k, cerr, third});
   run_pull_sweep(cases);

@@ -94,6 +94,7 @@ mgb_record_t dump_events[$];
 // Ring 3 at its own base, READ_INDEX at WRITE_INDEX, enabled. The generic
 // ring service never reads it, because its records carry no header.
 task automatic dump_ring_setup(int unsigned size);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   reg_write(ring_reg(DumpRing, RingCtrl), 32'h0);
   reg_write(ring_reg(DumpRing, RingBaseLo), DumpRingBase[31:0]);
@@ -193,6 +194,7 @@ endfunction
 // ---------------------------------------------------------------- one dump
 // Waits until DUMPING falls and the event ring holds the dump's event
 task automatic dump_wait_end(int events_before, string what, output bit [31:0] status);
+  /*verilator no_inline_task*/
   int unsigned tries = 0;
   do begin
     core_cycles(300);
@@ -216,6 +218,7 @@ function automatic mgb_record_t dump_event(longint unsigned block, int written, 
 endfunction
 
 task automatic dump_check_event(longint unsigned block, int written, int not_written, string what);
+  /*verilator no_inline_task*/
   mgb_record_t got, want;
   want = dump_event(block, written, not_written);
   if (dump_events.size() == 0) begin
@@ -252,6 +255,7 @@ endfunction
 // and the rest dropped (ring disabled or full).
 task automatic dump_run(longint unsigned block, byte unsigned formula[], int written, string what,
                         output byte unsigned image[]);
+  /*verilator no_inline_task*/
   bit [31:0] status, status_after, first, sequence_before, drops_before, value, irq_status, queue_before, queue_after;
   int events_before = dump_events.size();
   int unsigned bus_events_before = dump_mon_events.size();
@@ -328,6 +332,7 @@ endtask
 // A refused write: SLVERR, and no dump, no ring-3 traffic and no change of
 // the status bits in keep
 task automatic dump_refused(bit [31:0] data, bit [31:0] keep, string what);
+  /*verilator no_inline_task*/
   bit [31:0] status, status_after, write_index, sequence_before, drops, value;
   int unsigned aw_before = dump_mon_aw;
   int events_before = dump_events.size();
@@ -360,6 +365,7 @@ endtask
 // Writes the dumped points and the search settings and runs the NumPy model
 // on the points, not on the front-end samples
 task automatic dump_expected(byte unsigned points[], output acq_result_t want[$]);
+  /*verilator no_inline_task*/
   string base, case_path, result_path;
   int fd, status, seed;
   want.delete();
@@ -418,6 +424,7 @@ endtask
 // Capture, two dumps (the second wraps the ring), then a search whose
 // results the NumPy model checks from the dumped points
 task automatic test_acq_dump_image();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block;
   byte unsigned formula[];
@@ -458,6 +465,7 @@ endtask
 // Every refusal of DUMP, ARM and START around a dump, CANCEL with DUMP, a
 // disabled ring 3 and a ring 3 that fills
 task automatic test_acq_dump_refused();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   acq_result_t result_before, result_after;
   longint unsigned block, later;
@@ -623,6 +631,7 @@ longint unsigned dump_load_block;
 byte unsigned dump_load_formula[];
 
 task automatic dump_driver();
+  /*verilator no_inline_task*/
   bit [31:0] status, first, value;
   byte unsigned image[];
   int missing;
@@ -657,6 +666,7 @@ endtask
 // within 50 us of its epoch, every image right, event 17 after each dump's
 // last record
 task automatic test_acq_dump_load();
+  /*verilator no_inline_task*/
   longint unsigned done_first, done, block, first_epoch, last_epoch;
   bit [31:0] status, value;
   real worst = 0.0;

@@ -51,6 +51,7 @@ handover_chan_t handover_chans[$];
 // chips_per_bit chips when data_on is set
 task automatic handover_place(int sat, int length, real doppler, real cn0, longint unsigned block, real phase,
                               real carrier, bit data_on, int chips_per_bit);
+  /*verilator no_inline_task*/
   truth_t t;
   real start;
   void'(mgb_fe_sat_signal(fe_handle, sat, cn0, CaChipRate, 0.0, carrier, data_on, chips_per_bit));
@@ -96,6 +97,7 @@ endfunction
 
 task automatic handover_commit(int channel, mgb_chan_cfg_t cfg, longint unsigned target, bit [63:0] position,
                                bit [31:0] code_rate, bit [31:0] carrier_rate, bit [63:0] carrier_phase);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   req = '0;
   req.op = CommitAdd;
@@ -118,6 +120,7 @@ endtask
 // A running channel moved to another profile by a commit, with its track
 // extrapolated from its latest measurement to the target block
 task automatic handover_recommit(handover_chan_t h, mgb_chan_cfg_t cfg);
+  /*verilator no_inline_task*/
   mgb_record_t last;
   bit found = 1'b0;
   longint unsigned done, target, distance;
@@ -227,6 +230,7 @@ endfunction
 // At 2.048 Msps the capture takes every sample (D = 1) and k = 0 keeps the
 // front-end codes, so the snapshot holds the 4-bit samples themselves.
 task automatic handover_acq_settings();
+  /*verilator no_inline_task*/
   acq_decimation = 1;
   acq_shift = 0;
   acq_rate = code_rate_of(CaChipRate, fs_model);
@@ -239,6 +243,7 @@ endtask
 // changes, as the loop engine specification advises. Each channel must lock
 // on the truth.
 task automatic test_acq_handover();
+  /*verilator no_inline_task*/
   int prns[$] = '{5, 13, 22, 30};
   real dopplers[3] = '{-6410.0, 2095.0, 8880.0};
   real phases[3] = '{137.4, 611.9, 902.3};
@@ -358,6 +363,7 @@ endtask
 // Doppler 12 Hz off, which the folded FLL of a 4 ms loop covers (a quarter
 // cycle per integration is 62.5 Hz).
 task automatic test_acq_handover_segment();
+  /*verilator no_inline_task*/
   mgb_signal_t s;
   loop_design_t d;
   acq_result_t got;

@@ -80,6 +80,7 @@ endfunction
 task automatic timed_command(int channel, logic [31:0] carrier_rate, logic [31:0] code_rate,
                              longint unsigned target, bit next_visit, longint unsigned at_sample,
                              bit races_commit = 1'b0, longint unsigned commit_block = 0);
+  /*verilator no_inline_task*/
   host_command_t item;
   reg_write(RegCmdCarrierRate, carrier_rate);
   reg_write(RegCmdCodeRate, code_rate);
@@ -111,6 +112,7 @@ function automatic bit channel_open(int channel);
 endfunction
 
 task automatic wait_channel_settled(int channel);
+  /*verilator no_inline_task*/
   int unsigned tries = 0;
   while (channel_open(channel) && tries < 20) begin
     run_blocks(1);
@@ -186,6 +188,7 @@ endfunction
 // target. A far command is replaced by a next-visit one, and a command to a
 // disabled channel is refused.
 task automatic test_host_next_visit();
+  /*verilator no_inline_task*/
   longint unsigned done;
   bit [31:0] status;
   int unsigned kinds[6] = '{0, 0, 0, 0, 0, 0};
@@ -244,6 +247,7 @@ endtask
 // One accepted after it applies at b + 1, late if its target has passed, or
 // is dropped there as stale if it still carries the old generation.
 task automatic test_host_command_race();
+  /*verilator no_inline_task*/
   longint unsigned done, b;
   int prns[4] = '{1, 5, 9, 13};
   int trials = test_blocks(64);

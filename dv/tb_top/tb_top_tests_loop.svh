@@ -140,6 +140,7 @@ endfunction
 // The slots used by the tests. The short integration of the 255-chip code
 // has no data bits, so bit sync is off there.
 task automatic write_loop_profiles();
+  /*verilator no_inline_task*/
   loop_design_t d;
   write_profile(ProfilePullIn, loop_profile(pull_in_design(loop_design(1.0e-3, 15.0, 10.0, 2.0))));
   write_profile(ProfileTrack, loop_profile(loop_design(1.0e-3, 15.0, 0.0, 1.0)));
@@ -174,6 +175,7 @@ function automatic void check_worked_example();
 endfunction
 
 task automatic write_profile(int p, profile_words_t words);
+  /*verilator no_inline_task*/
   mgb_loop_profile_t value;
   for (int k = 0; k < ProfileWords; k++) begin
     reg_write(RegProfileBase + 16'(p) * ProfileStride + 16'(4 * k), words[k]);
@@ -196,6 +198,7 @@ bit          loop_mode_posted[longint unsigned];
 int unsigned mode_changes_posted;
 
 task automatic set_loop_mode(int channel, bit hw, mgb_axil_resp_e expected = AxilOkay);
+  /*verilator no_inline_task*/
   reg_write(RegLoopMode, {23'd0, hw, 2'd0, 6'(channel)}, expected);
   if (expected == AxilOkay) mode_reqs.push_back('{channel, hw});
 endtask
@@ -243,6 +246,7 @@ endfunction
 task automatic commit_hw(int channel, int sat, int prn, longint unsigned target, real freq_error,
                          real code_error, int periods = 1, int profile = ProfileTrack, bit hw = 1'b1,
                          real phase_error = 0.1);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   req = '0;
   req.op = CommitAdd;
@@ -260,6 +264,7 @@ endtask
 // A C/A channel whose code epoch falls on epoch_sample
 task automatic commit_hw_epoch(int channel, int prn, longint unsigned target, longint unsigned epoch_sample,
                                real doppler, int periods = 1, int profile = ProfileTrack);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   req = '0;
   req.op = CommitAdd;
@@ -322,6 +327,7 @@ always @(negedge fe_clk) begin
 end
 
 task automatic stamp_at(longint unsigned sample);
+  /*verilator no_inline_task*/
   stamp_done = 1'b0;
   stamp_sample = sample;
 endtask
@@ -369,12 +375,14 @@ int hw_prns[8] = '{3, 8, 11, 16, 20, 24, 28, 32};
 
 // Satellites with data bits and, if asked, a Doppler drift of alternating sign
 task automatic add_hw_sats(int count, real cn0, real drift = 0.0, bit data_on = 1'b1);
+  /*verilator no_inline_task*/
   for (int k = 0; k < count; k++)
     add_ca_sat(k, hw_prns[k % 8], -2900.0 + 771.0 * k, cn0, 41.3 + 123.9 * k, drift * ((k % 2) ? -1.0 : 1.0),
                data_on);
 endtask
 
 task automatic hw_bring_up(bit fast);
+  /*verilator no_inline_task*/
   void'($value$plusargs("loop_trace=%d", loop_trace));
   model.set_option(OptLoopEngine, 1);
   // A stale loop command is reported only with has_command set (the
@@ -434,6 +442,7 @@ function automatic void take_loop_records();
 endfunction
 
 task automatic run_checked(longint unsigned blocks);
+  /*verilator no_inline_task*/
   longint unsigned stop = last_block_done + blocks;
   while (last_block_done < stop) begin
     run_blocks(1);
@@ -442,6 +451,7 @@ task automatic run_checked(longint unsigned blocks);
 endtask
 
 task automatic finish_checked();
+  /*verilator no_inline_task*/
   finish_stream();
   take_loop_records();
 endtask
@@ -473,6 +483,7 @@ endfunction
 // force in the next block, which the measurement at that block's sample 0
 // shows.
 task automatic test_loop_latency_64();
+  /*verilator no_inline_task*/
   longint unsigned done_first, done, epoch_block;
   real latency[MaxChannels];
   bit got[MaxChannels];
@@ -545,6 +556,7 @@ endtask
 // block, with a 1 us write round trip and random backpressure. The last
 // measurement record's B response must come within 50 us of the epoch sample.
 task automatic test_meas_latency_hw();
+  /*verilator no_inline_task*/
   longint unsigned done_first, done, epoch_sample;
   real last_b = 0.0;
   int unsigned found = 0;
@@ -586,6 +598,7 @@ endtask
 // clock 0.8 ppm fast, pulled in by the FLL-assisted profile. Every channel
 // must lock. Four blocks make a millisecond at the low rate.
 task automatic run_pull_in(real ferr[6], real cerr[6], int profile = ProfilePullIn);
+  /*verilator no_inline_task*/
   longint unsigned done, target;
   select_front_end(1'b1);
   mgb_fe_set_clock(u_fe_fast.handle, 0.8);
@@ -614,6 +627,7 @@ endtask
 
 // Errors up to 230 Hz and 0.4 chip
 task automatic test_pull_in();
+  /*verilator no_inline_task*/
   real ferr[6] = '{210.0, -230.0, 180.0, -200.0, 150.0, -120.0};
   real cerr[6] = '{0.4, -0.4, 0.3, -0.35, -0.4, 0.25};
   run_pull_in(ferr, cerr);
@@ -623,6 +637,7 @@ endtask
 // bins. The folded cross-dot turns over at 250 Hz for 1 ms integrations,
 // which the pull-in profile's whole-cycle angle avoids.
 task automatic test_pull_in_edge();
+  /*verilator no_inline_task*/
   real ferr[6] = '{240.0, -240.0, 240.0, -240.0, 240.0, -240.0};
   real cerr[6] = '{0.4, -0.4, 0.3, -0.35, -0.4, 0.25};
   run_pull_in(ferr, cerr, ProfilePullIn);
@@ -634,6 +649,7 @@ endtask
 // first, and between lanes. Measurement epochs land there too. A Doppler of
 // 10 Hz moves the epoch by about 0.01 sample a second.
 task automatic test_hw_epoch_edge();
+  /*verilator no_inline_task*/
   longint unsigned done, target;
   int offsets[4] = '{511, 0, 8 * 17 + 5, 8 * 40 + 3};
   select_front_end(1'b1);
@@ -677,6 +693,7 @@ endfunction
 // periods an integration lasts about two blocks. A measurement epoch sits in
 // every block as well.
 task automatic test_hw_rate_epoch();
+  /*verilator no_inline_task*/
   longint unsigned done, target;
   mgb_signal_t s;
   int with_epoch = 0;
@@ -736,6 +753,7 @@ endtask
 // the channel reports the state of a loop-init, which holds nothing of the old
 // track. A channel started right after reset has no earlier loop state either.
 task automatic test_hw_handover();
+  /*verilator no_inline_task*/
   longint unsigned done, target, handover;
   int init_seen = 0;
   select_front_end(1'b1);
@@ -781,6 +799,7 @@ endtask
 // dumps come out invalid. The short path must keep the FLL from using a
 // stale reference, and every channel must still lock (R5).
 task automatic test_hw_fe_overflow();
+  /*verilator no_inline_task*/
   longint unsigned done, target, first, last;
   select_front_end(1'b1);
   add_hw_sats(4, 45.0, 2.0);
@@ -826,6 +845,7 @@ endfunction
 // and the data bits must match the transmitted ones.
 task automatic commit_off_edge(int channel, int sat, int periods, int offset, int profile,
                                longint unsigned target);
+  /*verilator no_inline_task*/
   mgb_commit_req_t req;
   truth_t t = truth_at(sat, 512 * target);
   longint unsigned next_epoch = longint'($ceil(t.chips / 1023.0));
@@ -846,6 +866,7 @@ task automatic commit_off_edge(int channel, int sat, int periods, int offset, in
 endtask
 
 task automatic test_hw_data_bit();
+  /*verilator no_inline_task*/
   longint unsigned done, target;
   int straddles = 0;
   int aligns[int];
@@ -902,6 +923,7 @@ endtask
 // loops with a dump in flight, whose command still applies at the visit of
 // the change. Refusals of the loop-mode register are checked on the way.
 task automatic test_hw_mode_switch();
+  /*verilator no_inline_task*/
   longint unsigned done, target, now;
   bit [31:0] status;
   int c = 2;
@@ -982,6 +1004,7 @@ endfunction
 
 // Writes LOOP_MODE as soon as a dump of the channel leaves the correlator
 task automatic switch_in_flight(int c, bit hw);
+  /*verilator no_inline_task*/
   int unsigned tries = 0;
   do begin
     @(dump_item_seen);
@@ -994,6 +1017,7 @@ endtask
 // The host loop of the software-loop tests for one channel, with tap 1 as
 // early (ahead on the code) as the loop engine reads it
 task automatic sw_loop_update(int c);
+  /*verilator no_inline_task*/
   longint unsigned done;
   while (seen_dumps.size() > 0) begin
     mgb_record_t rec = seen_dumps.pop_front();
@@ -1038,6 +1062,7 @@ endfunction
 // equal the transmitted ones or all their complements (the Costas
 // ambiguity).
 task automatic test_bit_sync();
+  /*verilator no_inline_task*/
   longint unsigned done, target;
   select_front_end(1'b1);
   add_hw_sats(3, 45.0, 1.0);
@@ -1120,6 +1145,7 @@ endfunction
 // The signal of a locked channel is removed. Its lock flags must drop and
 // its C/N0 report must fall, while the other channel keeps lock.
 task automatic test_loss_of_lock();
+  /*verilator no_inline_task*/
   longint unsigned done, target, removed;
   bit pll_after = 1'b1, code_after = 1'b1;
   real cn0_after = 99.0;
@@ -1231,6 +1257,7 @@ endfunction
 
 task automatic run_jitter(int channels, longint unsigned settle_blocks, longint unsigned blocks, bit full,
                           int pll_batch, int dll_batch);
+  /*verilator no_inline_task*/
   longint unsigned done, target;
   real cn0 = 45.0;
   real c = 10.0 ** (cn0 / 10.0);
@@ -1281,11 +1308,13 @@ endtask
 // Lock and bit-exactness only, about 0.5 s of signal. The figures it prints
 // come from far too few samples to mean anything.
 task automatic test_jitter_short();
+  /*verilator no_inline_task*/
   run_jitter(4, 1200, test_blocks(800), 1'b0, 50, 100);
 endtask
 
 // 2 s to settle and 8 s measured on eight channels (make jitter)
 task automatic test_jitter();
+  /*verilator no_inline_task*/
   watchdog_core = 64'd200_000_000;
   watchdog_fe = 64'd100_000_000;
   run_jitter(8, 8000, test_blocks(32000), 1'b1, 250, 2000);
@@ -1303,6 +1332,7 @@ function automatic bit is_loop_test(string name);
 endfunction
 
 task automatic run_loop_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "loop_latency_64": test_loop_latency_64();
     "meas_latency_hw": test_meas_latency_hw();

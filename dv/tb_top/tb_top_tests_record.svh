@@ -5,6 +5,7 @@
 // ten. Every record offered to a ring must be in memory, bit-exact against
 // the model, or counted in that ring's DROPS, with a sequence gap for it.
 task automatic test_record_slow_axi();
+  /*verilator no_inline_task*/
   longint unsigned done_first;
   longint unsigned epoch_sample;
   bit [31:0] start_sequence[NumRings];

@@ -50,6 +50,7 @@ endfunction
 
 // ---------------------------------------------------------------- code memory and plant codes
 task automatic seg_memory_write(int register_word, bit [31:0] bits);
+  /*verilator no_inline_task*/
   int word = register_word % SegCodeMemRegisters;
   code_mem_write(word, bits);
   seg_memory[word] = bits;
@@ -66,6 +67,7 @@ endfunction
 // A random memory code at base, also given to satellite sat of the plant
 // when sat is not negative
 task automatic seg_random_code(int sat, int base, int length);
+  /*verilator no_inline_task*/
   if (sat >= 0) void'(mgb_fe_sat_memory(fe_handle, sat, length));
   for (int w = 0; 32 * w < length; w++) begin
     bit [31:0] bits = $urandom();
@@ -76,6 +78,7 @@ endtask
 
 // The plant's own chips of satellite sat, loaded into the code memory
 task automatic seg_copy_code(int sat, int base);
+  /*verilator no_inline_task*/
   int length = mgb_fe_code_length(fe_handle, sat);
   for (int w = 0; 32 * w < length; w++) begin
     bit [31:0] bits = '0;
@@ -87,6 +90,7 @@ endtask
 // A satellite whose code phase at sample 512 * block is phase chips, data off
 task automatic seg_place_sat(int sat, real cn0, real doppler, longint unsigned block, real phase, real carrier,
                              int length);
+  /*verilator no_inline_task*/
   truth_t t;
   real start;
   void'(mgb_fe_sat_signal(fe_handle, sat, cn0, CaChipRate, 0.0, carrier, 0, CaChipsPerBit));
@@ -102,6 +106,7 @@ endtask
 
 // ---------------------------------------------------------------- programming
 task automatic seg_program(int bin_count, int segments);
+  /*verilator no_inline_task*/
   acq_prns.delete();
   foreach (seg_codes[k]) begin
     acq_prns.push_back(seg_codes[k].prn);
@@ -125,6 +130,7 @@ endtask
 // The case adds the code-memory registers, memory codes and segment settings
 // to what acq_expected writes
 task automatic seg_expected(output acq_result_t want[$]);
+  /*verilator no_inline_task*/
   string base, case_path, result_path;
   int fd, status, seed, lines;
   want.delete();
@@ -194,6 +200,7 @@ endtask
 // search streams one replica frame per code instead)
 task automatic seg_search(int frames, int replica_frames, string what, output acq_result_t want[$],
                           output longint unsigned cycles);
+  /*verilator no_inline_task*/
   bit [31:0] status, register_cycles;
   longint unsigned stream, limit, measured;
   int codes = seg_segments != 0 ? 1 : seg_codes.size();
@@ -286,6 +293,7 @@ localparam int SegCodeLength = 10230;
 localparam int SegCodeBase = 100;
 
 task automatic seg_expect_refused(string what);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   acq_start(AxilSlvErr);
   acq_read_status(status);
@@ -294,6 +302,7 @@ endtask
 
 // An accepted segment START, aborted before its first result
 task automatic seg_accept_and_abort(int signal, int window_index, int segments, string what);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   acq_result_t none[$];
   reg_write(AcqCodeSelect, 32'd0);
@@ -313,6 +322,7 @@ endtask
 
 // Every START rule of a segment search, each broken alone on a valid snapshot
 task automatic seg_start_rules();
+  /*verilator no_inline_task*/
   mgb_signal_t s;
   seg_codes = '{seg_memory_code(1, SegCodeBase, SegCodeLength)};
   seg_window_index = 0;
@@ -368,6 +378,7 @@ endtask
 
 // One segment search with the truth at hypothesis h
 task automatic seg_case(int segments, int bin_count, int first_bin, real h, string what);
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   acq_result_t got;
   longint unsigned cycles;
@@ -389,6 +400,7 @@ endtask
 // A 10,230-chip memory code at 43 dB-Hz in the code memory and the plant,
 // the other signal entries that the START rules need, and one capture
 task automatic seg_segment_capture();
+  /*verilator no_inline_task*/
   mgb_signal_t s;
   longint unsigned block;
   acq_bring_up(1'b1);
@@ -420,6 +432,7 @@ endtask
 // a middle and the last segment, on a segment boundary and in windows that
 // wrap the code, then the START rules
 task automatic test_acq_segment();
+  /*verilator no_inline_task*/
   seg_segment_capture();
 
   // 41 bins of 500 Hz, against the document's 671,744 cycles a segment
@@ -434,6 +447,7 @@ endtask
 
 // The START rules on a fresh snapshot, before any search has run
 task automatic test_acq_segment_rules();
+  /*verilator no_inline_task*/
   seg_segment_capture();
   seg_start_rules();
 endtask
@@ -444,6 +458,7 @@ endtask
 // 1,023-chip memory code, PRN 9, and two absent codes (a 511-chip memory
 // code, which needs five words a frame, and PRN 17)
 task automatic test_acq_memory_codes();
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   acq_result_t got[6];
   longint unsigned block, cycles;
@@ -515,6 +530,7 @@ function automatic int seg_cycles(realtime from, realtime to);
 endfunction
 
 task automatic seg_edge_setup();
+  /*verilator no_inline_task*/
   acq_bring_up(1'b1);
   acq_find_script();
   acq_decimation = 1;
@@ -529,12 +545,14 @@ endtask
 
 // Block B of the next capture, with the satellite placed for it
 task automatic seg_edge_block(output longint unsigned block, input int unsigned ahead);
+  /*verilator no_inline_task*/
   block = acq_next_block(ahead);
   acq_place_sat(0, SegEdgePrn, 0.0, SegEdgeCn0, block, SegEdgePhase, 0.2);
 endtask
 
 // Capture settings without the ARM itself
 task automatic seg_prepare_arm(longint unsigned block);
+  /*verilator no_inline_task*/
   acq_block = block;
   reg_write(AcqCaptureBlockLo, block[31:0]);
   reg_write(AcqCaptureBlockHi, 32'(block[54:32]));
@@ -549,6 +567,7 @@ endtask
 // A complete capture of block: the snapshot index, then a search of one code
 // and one bin against the model, with the peak at the epoch's point
 task automatic seg_check_snapshot(longint unsigned block, string what);
+  /*verilator no_inline_task*/
   acq_result_t want[$];
   acq_result_t got;
   longint unsigned cycles;
@@ -582,6 +601,7 @@ typedef struct {
 // front-end port. Gives the ARM's time against the cycle that word 64 B left
 // the ingest unit, and that cycle against the reference.
 task automatic seg_arm_trial(int wait_cycles, output seg_arm_trial_t trial, output int lead);
+  /*verilator no_inline_task*/
   longint unsigned block;
   realtime reference, arm_time, word_time;
   mgb_record_t rec;
@@ -639,6 +659,7 @@ endtask
 // ARM's time the outcomes switch once. The first late one names word
 // 64 B + 1, because that is the first word past 64 B.
 task automatic test_acq_capture_arm_edge();
+  /*verilator no_inline_task*/
   seg_arm_trial_t trials[$];
   seg_arm_trial_t trial;
   int first_offset = -24;
@@ -696,6 +717,7 @@ endtask
 // Stops the core clock from sample stop to sample restart of the front end,
 // so the crossing drops the words that find its FIFO full
 task automatic seg_stall(longint unsigned stop, longint unsigned restart);
+  /*verilator no_inline_task*/
   while (fe_samples() < stop) @(posedge fe_clk);
   core_gate = 1'b1;
   while (fe_samples() < restart) @(posedge fe_clk);
@@ -725,6 +747,7 @@ endfunction
 // the refused START
 task automatic seg_expect_abort(longint unsigned block, string what, output int outcome,
                                 output longint unsigned word);
+  /*verilator no_inline_task*/
   bit [31:0] status;
   mgb_record_t rec;
   acq_wait_capture(outcome);
@@ -753,6 +776,7 @@ endtask
 // word 64 B itself, which the first later word reports, and a gap inside
 // the snapshot.
 task automatic test_acq_capture_gap_start();
+  /*verilator no_inline_task*/
   longint unsigned block, word, after, missing[$];
   int outcome;
   int hits = 0;

@@ -93,6 +93,7 @@ endfunction
 // a read shows the commit pending, every later read shows it pending or
 // applied with the next generation
 task automatic pend_poll(int channel, output int unsigned reads);
+  /*verilator no_inline_task*/
   bit [31:0] value;
   bit seen = 1'b0;
   bit [7:0] generation = pend_generation[channel];
@@ -120,6 +121,7 @@ endfunction
 
 // A late commit, reported at the visit of the block after s while STOP holds
 task automatic commit_late_under_stop(int channel, int sat, int prn);
+  /*verilator no_inline_task*/
   longint unsigned stopped_at;
   bit [31:0] status;
   int unsigned tries = 0;
@@ -154,6 +156,7 @@ task automatic commit_late_under_stop(int channel, int sat, int prn);
 endtask
 
 task automatic test_host_commit_pending();
+  /*verilator no_inline_task*/
   longint unsigned done;
   int unsigned reads;
   int unsigned applied_before, late_before, cancelled_before;
@@ -234,10 +237,12 @@ function automatic void block_events(int unsigned first, ref stream_event_t list
 endfunction
 
 task automatic wait_samples(longint unsigned count);
+  /*verilator no_inline_task*/
   while (fe_samples() < count) @(posedge fe_clk);
 endtask
 
 task automatic read_counter(bit [15:0] addr, output longint unsigned value);
+  /*verilator no_inline_task*/
   bit [31:0] word;
   reg_read(addr, word);
   value = word;
@@ -252,6 +257,7 @@ endtask
 // STOP is cleared early in block 2 of the newest count, whose first word has
 // met a busy slot.
 task automatic test_fe_reset_merge();
+  /*verilator no_inline_task*/
   longint unsigned stopped_at, lost_before, lost_after, busy_after;
   bit last_lost;
   bit [31:0] status;
