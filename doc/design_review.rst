@@ -434,25 +434,35 @@ README's known issues.
        the truncating CORDIC reads the envelope about 3 LSB high, so the
        estimate reads 2 to 6 dB high (0.9 to 2.6 dB at 10 ms).
      - high
-     - Guard bits and rounding in the envelope, or a moment estimator
-       without the CORDIC, and the accuracy table rerun at each length's
-       tap shift.
-     - Open.
+     - The window keeps its first envelope and sums the later ones'
+       deviations from it and their squares, so the noise term comes
+       from noise-sized values and a constant CORDIC error cancels. The
+       accuracy tables are rerun at each length's tap shift.
+     - Fixed. ``make cn0-study``: 50 dB-Hz at 20 ms and tap shift 5
+       reads +0.00 dB with a spread of 1.16 dB, and no entry of the
+       table has a bias past 0.04 dB. ``tb_loop`` test ``cn0_windows``
+       (20 ms, tap shift 5, 50 dB-Hz, bound on the mean of 5 windows).
    * - P3
      - 30 dB-Hz at 1 ms: bias -3.3 dB and spread 10.3 dB per window of
        32, which the document states as not bounded.
      - high
-     - Combine windows before the logarithm, or tie the window to the
-       integration length.
-     - Open.
+     - The window is tied to the integration length: ``2^(w + e)``
+       updates, ``e`` the largest value of 4 or less with
+       ``2^e L <= 16`` (512 updates at 1 ms for ``w = 5``).
+     - Fixed. ``make cn0-study``: 30 dB-Hz at 1 ms reads -0.07 dB with
+       a spread of 0.97 dB, and every entry from 30 to 50 dB-Hz and 1
+       to 20 ms has a stated bias and spread. ``tb_loop`` test
+       ``cn0_windows`` (1 ms, 30 dB-Hz) and ``make loop-model``.
    * - P4
      - The example tracking profile's code-lock threshold of 30 dB-Hz
        with 1 ms and windows of 32 is reached by 21.6 % of noise-only
        windows.
      - medium
      - Threshold of 32 dB-Hz or more, or windows of 128.
-     - Open. The testbench profiles already set their thresholds above
-       the noise-only reading.
+     - Fixed by the longer windows of P3. ``make cn0-study
+       CN0_ARGS=--floor``: with 1 ms, 2 of 2,000 noise-only windows reach
+       30 dB-Hz and none 32 dB-Hz, and from 2 ms on none reaches
+       30 dB-Hz. The example keeps 30 dB-Hz.
    * - P5
      - In one-period search dumps with tap shift 5, the lock test's
        power terms fall to a few LSB, so lock reduces to a sign test and
@@ -499,7 +509,13 @@ README's known issues.
      - medium
      - Feed the aligned search dumps into the window with their own
        offset, and mark windows of unaligned integrations invalid.
-     - Open.
+     - Fixed. One-period integrations fill their own windows with the
+       offset ``2560 log10 N``, ``N``-period ones count only after sync,
+       and other continuous updates leave the window as it is.
+       ``tb_loop`` test ``cn0_windows`` (4 ms, sync threshold 15, first
+       estimate from the search) and the model self-test. The first
+       estimate still needs one window of search (512 ms for
+       ``w = 5``) or sync plus one window.
    * - P11
      - One invalid dump every 5 ms clears the FLL window each time, so
        the FLL never acts and the PLL alone cannot pull in from 250 Hz.

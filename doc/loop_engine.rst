@@ -298,7 +298,7 @@ lock flag or C/N0 estimate. It:
   (``eF = 0``) that stores a fresh FLL reference;
 * stores the period index and advances or resets the bit position as any
   dump does;
-* restarts the C/N0 window (sums and count to zero);
+* empties the C/N0 window;
 * marks the current data bit bad;
 * sends a command with ``has_command = 0`` and writes zero into the
   record's loop results.
@@ -331,121 +331,157 @@ holds otherwise.
 C/N0 estimate
 -------------
 
-We estimate C/N0 from the prompt's envelope over a window of
-``W = 2^w`` full updates, ``w`` being the profile's ``cn0_window`` (1 to
-7). The envelope is the CORDIC magnitude ``MP`` of ``(iP, qP)`` that the
-Costas discriminator computes anyway. It does not depend on the residual
-carrier phase, so phase wander (for example the steps of the three-level
-carrier table at low Doppler, or dynamics) is not taken for noise, and it
-does not depend on the data bit either.
+We estimate C/N0 from the prompt's envelope over a window of full
+updates. The envelope is the CORDIC magnitude ``MP`` of ``(iP, qP)`` that
+the Costas discriminator computes anyway. It does not depend on the
+residual carrier phase, so phase wander (for example the steps of the
+three-level carrier table at low Doppler, or dynamics) is not taken for
+noise, and it does not depend on the data bit either.
 
-A full update is *regular* when it is continuous and its integration is
-``int_periods`` long (see `Period index and continuity`_). A regular full
-update adds to the window:
+**Which updates count.** A window holds integrations of one length ``L``,
+either ``N = int_periods`` or one period. A one-period integration never
+straddles a bit edge, and the edge search of a channel with ``N > 1``
+runs on them (see `Bit synchronization and data bits`_). An
+``N``-period integration counts only when bit synchronization is off for
+the channel (``N = 1``, or the profile's ``bit_period`` is off) or the
+stored sync flag is set, because before sync it can hold a data-bit
+transition, which takes a random part of its amplitude. A full update is
+*countable* when it is continuous (see `Period index and continuity`_),
+its length ``L`` is 1 or ``N``, and it is aligned in that sense. Then:
 
-* ``ASUM' = ASUM + MP`` (32 bits unsigned)
-* ``PSUM' = PSUM + NBP`` (40 bits unsigned)
-* ``COUNT' = COUNT + 1``
+* a countable update opens a new window when the window is empty or holds
+  integrations of the other length;
+* a continuous update that is not countable (an ``N``-period one before
+  sync, or the realigning integration) leaves the window as it is;
+* a dump that is not continuous, and the short path, empty the window.
 
-A short path, or a full update that is not regular, empties the window
-(sums and count to zero) and adds nothing. So a window only holds
-integrations of the channel's full length, and ``t_offset`` must be
-``-10 log10 T`` for ``T`` equal to ``int_periods`` code periods.
+**Window length.** The window holds ``W = 2^v`` updates, with
+``v = w + e``, ``w`` being the profile's ``cn0_window`` (0 to 7) and ``e``
+the largest value of 4 or less with ``2^e L <= 16``. For ``w = 5``:
 
-When ``COUNT'`` reaches ``W`` the window closes:
+============  ====  ====  ====  ====  ====  ====
+``L`` (ms)    1     2     4     5     10    20
+============  ====  ====  ====  ====  ====  ====
+updates       512   256   128   64    32    32
+span (ms)     512   512   512   320   320   640
+============  ====  ====  ====  ====  ====  ====
 
-* ``A = ASUM' >> w``, the mean envelope with the CORDIC gain
-* ``U = (2 PSUM') >> w``, twice the mean power
-* ``G = MAC(A, 14408027, 24, 0)``, that is ``sqrt(2) A / K`` with the
-  CORDIC gain ``K = 1.6467602``
-* ``PS = MAC(G, G, 15, -U)``, twice the signal power
-* ``PN = MAC(G, -G, 15, 2 U)``, twice the noise power
-* ``Q = L(max(PS, 1)) - L(max(PN, 1))``, the ratio of the two in 1/256 dB
+So short integrations get enough updates for a bounded estimate at
+30 dB-Hz, and the span stays between 8 and 32 times ``2^w`` code periods.
+
+**Window sums.** The window keeps its first envelope ``R`` (24 bits), the
+sum of the deviations ``DEV = MP - R`` of the later updates ``DS`` (36
+bits, signed), the sum of their squares ``SS = sum of MAC(DEV, DEV, 8, 0)``
+(51 bits), the count ``COUNT`` (12 bits) and a flag for ``L = 1``. The
+update that opens a window sets ``R = MP``, ``DS = SS = 0`` and
+``COUNT = 1``. Later countable updates add their ``DEV`` to ``DS`` and
+their rounded square to ``SS``, and increment ``COUNT``. The deviations
+are of the size of the noise, so the noise power never comes from the
+difference of two large sums, and a constant error of the CORDIC
+magnitude (it reads a few LSB high) cancels in them.
+
+**Evaluation.** The window is evaluated early in the first full update
+after ``COUNT`` reaches ``W``, from the stored sums. That update then
+opens the next window if it counts. With ``DM = DS >>> v`` (the mean
+deviation), ``E2 = SS >> v`` and ``M = R + DM`` (the mean envelope):
+
+* ``PN = MAC(DM, -DM, 7, 2 E2)``, twice the variance of the envelope
+* ``V = MAC(DM, -DM, 8, E2)``, the variance
+* ``PS = MAC(M, M, 8, -V)``, the signal power
+* ``Q = L(max(PS, 1)) - L(max(PN, 1))``, their ratio in 1/256 dB
 * ``CN0 = 0`` when ``Q < 320``, and otherwise
-  ``CN0 = clamp(Q - C[(Q - 320) >> 5] + t_offset - B[w], 0, 65535)``
+  ``CN0 = clamp(Q - C[(Q - 320) >> 5] + t_offset + O - B[v], 0, 65535)``
 
 where ``L`` is the logarithm unit (1/256 dB), ``t_offset`` is the
-profile's ``-10 log10 T`` in the same units, ``B`` is the table below and
-``C`` is the envelope correction, taken as 0 past its last entry.
-``CN0`` is in units of 1/256 dB-Hz. The sums and the count then restart
-from zero and the code lock flag is updated. Between windows ``CN0`` keeps
-its last value, and it is 0 after a loop-init.
+profile's ``-10 log10 T`` for ``N`` periods, ``O`` is
+``round(2560 log10 N)`` for a window of one-period integrations (0 for
+``N``-period ones, ``N`` taken as 20 above 20), ``B`` is the window bias
+and ``C`` is the envelope correction, taken as 0 past its last entry.
+``CN0`` is in units of 1/256 dB-Hz. The window is then empty and the code
+lock flag is updated. Between evaluations ``CN0`` keeps its last value,
+and it is 0 after a loop-init.
 
-With the envelope ``M`` and the mean power ``P`` of a window, the
-envelope's spread ``P - M^2`` only holds the noise along the signal, half
-of the noise power. So the noise power is ``2 (P - M^2)`` and the signal
-power is ``P`` less that, which is ``2 M^2 - P``. That holds at a high
-signal-to-noise ratio. Nearer the noise the envelope of signal plus noise
-reads high (it is Rice distributed), and with noise alone ``Q`` tends to
-1.24 dB (``M^2 = (pi / 4) P``). The correction ``C`` undoes this: with the
-prompt's true signal-to-noise ratio ``rho``, the mean envelope gives
+With the mean envelope ``M`` and the envelope's variance ``V`` of a
+window, ``V`` only holds the noise along the signal, half of the noise
+power, so the noise power is ``2 V`` and the signal power ``M^2 - V``.
+That holds at a high signal-to-noise ratio. Nearer the noise the envelope
+of signal plus noise reads high (it is Rice distributed), and with noise
+alone ``Q`` tends to 1.24 dB (``M^2 = (pi / 4) (M^2 + V)``). The
+correction ``C`` undoes this: with the prompt's true signal-to-noise ratio
+``rho``, the mean envelope gives
 ``Q(rho) = 10 log10((2 r - 1) / (2 (1 - r)))``, where
 ``r = (pi / 4) e^(-rho) ((1 + rho) I0(rho / 2) + rho I1(rho / 2))^2 / (1 + rho)``
 and ``I0``, ``I1`` are modified Bessel functions. Entry ``k`` of ``C``
 (128 entries of 12 bits) is ``Q - 10 log10(rho)`` in 1/256 dB at the
 middle of the step, ``Q = (320 + 32 k + 16) / 256`` dB, so the steps are
-1/8 dB wide from 1.25 dB on. The entries fall from 2362 to 6. They are
-generated with the other tables by ``rtl/loop/gen_loop_tables.py`` into
-``EnvelopeCorrection``. The noise estimate of a
-window has ``W - 1`` degrees of freedom, and ``B[w]`` takes out the mean
-of its logarithm at high C/N0,
-``B[w] = round(2560 / ln 10 * (ln(W / 2) - psi((W - 1) / 2)))`` with the
-digamma function ``psi``:
+1/8 dB wide from 1.25 dB on. The entries fall from 2362 to 6. The noise
+estimate of a window has ``W - 1`` degrees of freedom, and ``B[v]`` takes
+out the mean of its logarithm at high C/N0,
+``B[v] = round(2560 / ln 10 * (ln(W / 2) - psi((W - 1) / 2)))`` with the
+digamma function ``psi``. ``C``, ``B`` (``WindowBias``, ``v`` of 0 to 11)
+and ``O`` (``LengthOffset``, ``N`` of 1 to 20) are generated by
+``rtl/loop/gen_loop_tables.py``:
 
-====  ====  ====  ====  ====  ====  ====  ====  ====
-w     0     1     2     3     4     5     6     7
-====  ====  ====  ====  ====  ====  ====  ====  ====
-B     0     2183  730   315   148   72    35    17
-====  ====  ====  ====  ====  ====  ====  ====  ====
-
-A window of one update (``w = 0``) runs the same rules with ``B[0] = 0``,
-but its ``PN`` is only the rounding of one update, so its ``CN0`` is of no
-use.
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+v     0     1     2     3     4     5     6     7     8     9     10    11
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+B     0     2183  730   315   148   72    35    17    9     4     2     1
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
 **Accuracy.** The error of one window's estimate, from ``make
-cn0-study`` (2,000 windows for each entry, prompts with the specified
-arithmetic, bit-aligned integrations and no phase error), as bias and
-standard deviation in dB, for a window of 32 updates:
+cn0-study`` (2,000 windows for each entry, ``cn0_window = 5``, prompts
+with the specified arithmetic including the CORDIC, bit-aligned
+integrations, each length at its tap shift of 0, 1, 2, 3, 4 and 5, and no
+phase error), as bias and standard deviation in dB. For windows of
+``N``-period integrations:
 
-===========  ============  ============  ============  ============  ============
-``N`` (ms)   30 dB-Hz      35 dB-Hz      40 dB-Hz      45 dB-Hz      50 dB-Hz
-===========  ============  ============  ============  ============  ============
-1            -3.32, 10.31  -0.09, 1.89   +0.00, 1.28   -0.05, 1.16   +0.02, 1.11
-2            -0.50, 3.78   +0.01, 1.38   -0.02, 1.18   -0.00, 1.14   +0.01, 1.14
-4            -0.10, 1.56   -0.02, 1.24   -0.00, 1.16   -0.01, 1.14   -0.07, 1.10
-5            +0.00, 1.44   +0.03, 1.17   -0.03, 1.12   +0.03, 1.10   -0.01, 1.13
-10           +0.00, 1.27   -0.01, 1.18   -0.02, 1.15   +0.03, 1.10   -0.04, 1.13
-20           -0.04, 1.15   +0.05, 1.13   +0.04, 1.18   -0.01, 1.12   -0.05, 1.12
-===========  ============  ============  ============  ============  ============
+===========  ===========  ===========  ===========  ===========  ===========
+``N`` (ms)   30 dB-Hz     35 dB-Hz     40 dB-Hz     45 dB-Hz     50 dB-Hz
+===========  ===========  ===========  ===========  ===========  ===========
+1            -0.07, 0.97  +0.02, 0.40  +0.01, 0.30  -0.00, 0.28  +0.01, 0.28
+2            -0.04, 0.72  -0.00, 0.46  +0.00, 0.42  +0.02, 0.40  +0.00, 0.39
+4            -0.01, 0.76  +0.02, 0.61  -0.04, 0.56  +0.01, 0.57  -0.02, 0.54
+5            +0.03, 0.98  +0.01, 0.83  -0.02, 0.80  +0.00, 0.79  +0.01, 0.78
+10           +0.00, 1.25  -0.02, 1.16  +0.01, 1.13  +0.02, 1.12  -0.02, 1.15
+20           -0.03, 1.24  +0.02, 1.11  +0.01, 1.10  -0.00, 1.10  +0.00, 1.16
+===========  ===========  ===========  ===========  ===========  ===========
 
-The spread falls as ``1 / sqrt(W)`` where the prompt is well above the
-noise: a window of 8 updates gives 2.4 to 2.7 dB there, one of 128 updates
-0.54 to 0.65 dB. At 30 dB-Hz and 1 or 2 ms the signal-to-noise ratio of
-one integration is 0 or 3 dB, and a window of 32 updates often cannot tell
-the signal from noise. Some windows then read 0, hence the large spread
-(with 128 updates, 1 ms gives -0.81 and 4.91 dB). With noise alone (``make
-cn0-study CN0_ARGS=--floor``), about 40% of the windows read 0 at every
-length. At 1 ms the median of the others is 25.6 dB-Hz and 7% of all
-windows reach 32 dB-Hz, at 2 ms 0.3% do, and from 4 ms on none reaches
-30 dB-Hz. A code-lock threshold for 1 ms integrations and 32-update windows
-should therefore be 32 dB-Hz or more. A residual phase error of 15 degrees
-rms (``CN0_ARGS="--phase 15"``) moves no entry by more than 0.05 dB.
-Amplitude wander from one integration to the next does count as noise:
-1% rms (``CN0_ARGS="--amplitude 0.01"``) takes 0.1 to 0.4 dB off at 45
-and 50 dB-Hz up to 5 ms, and 1.5 dB at 50 dB-Hz and 20 ms.
+For windows of the edge search's one-period integrations (512 updates) at
+the tap shift of each ``N`` (``make cn0-study CN0_ARGS=--search``, 2,000
+windows for each entry):
+
+===========  ===========  ===========  ===========  ===========  ===========
+``N`` (ms)   30 dB-Hz     35 dB-Hz     40 dB-Hz     45 dB-Hz     50 dB-Hz
+===========  ===========  ===========  ===========  ===========  ===========
+2            -0.07, 0.97  +0.02, 0.39  +0.01, 0.30  +0.01, 0.29  +0.01, 0.28
+4            -0.04, 0.93  +0.01, 0.40  +0.01, 0.31  +0.02, 0.28  +0.01, 0.28
+5            +0.02, 0.98  +0.03, 0.41  +0.02, 0.30  +0.00, 0.28  +0.02, 0.28
+10           +0.15, 0.94  +0.05, 0.41  +0.02, 0.32  +0.01, 0.28  +0.03, 0.28
+20           +0.38, 0.87  +0.12, 0.40  +0.07, 0.31  +0.04, 0.27  +0.04, 0.27
+===========  ===========  ===========  ===========  ===========  ===========
+
+At tap shift 5 a one-period envelope is only about 200 LSB above the noise
+at 30 dB-Hz, where the CORDIC's truncation is a larger part of it, hence
+the +0.38 dB. The spread falls as ``1 / sqrt(W)`` where the prompt is well
+above the noise. At 30 dB-Hz and 1 ms the study saw no window at 0 in
+2,000, the lowest 5.6 dB under the truth. With noise alone (``make
+cn0-study CN0_ARGS=--floor``), 0.1% of the windows reach 30 dB-Hz at
+1 ms (2 of 2,000) and none reaches 32 dB-Hz, and from 2 ms on none
+reaches 30 dB-Hz. A residual phase error does not enter the envelope.
+Amplitude wander from one integration to the next does count as noise
+(``CN0_ARGS="--amplitude 0.01"`` shows the effect of 1% rms), so a test
+states the wander its prompt has.
 
 **Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
 correlator's losses: the three-level carrier table, the sample
-quantization and the code offset of the prompt), the estimate's bias is
-within 0.5 dB for 35 to 50 dB-Hz and every integration length of the
-table, and within 0.6 dB at 30 dB-Hz from 2 ms on, for windows of 32 or
-more updates. At 30 dB-Hz and 1 ms there is no such bound. A test that
-averages ``K`` windows allows three times the spread over ``sqrt(K)`` on
-top of that. A single window lies within its bias in the table less four
-times its spread and plus five times it, because the logarithm of the
-noise estimate is skewed toward high readings. Amplitude wander, such as the code offset
-moving under the DLL's noise, counts as noise (see above), so a test
-states the wander its prompt has.
+quantization and the code offset of the prompt), the mean of ``K``
+windows is within 0.3 dB (0.6 dB at 30 dB-Hz) plus three times the
+spread of the tables over ``sqrt(K)``, for every entry of both tables and
+``cn0_window = 5``. A single window lies within its bias in the table less
+four times its spread and plus five times it, because the logarithm of
+the noise estimate is skewed toward high readings. The first estimate of
+a channel with ``N > 1`` comes from its edge-search window, if the search
+lasts for one window, and otherwise one ``N``-period window after sync.
 
 Bit synchronization and data bits
 ---------------------------------
@@ -596,9 +632,11 @@ Word  Bits      Field
 1     248:244   ``J``, FLL pair count
 2     31:0      ``FD``
 2     63:32     ``FP``
-2     95:64     ``ASUM``
-2     135:96    ``PSUM``
-2     143:136   ``COUNT``
+2     87:64     ``R``, first envelope of the C/N0 window
+2     123:88    ``DS``, sum of deviations (signed)
+2     174:124   ``SS``, sum of squared deviations
+2     186:175   ``COUNT``
+2     187       window of one-period integrations
 
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
 ====  ========  =======================================================
@@ -662,7 +700,7 @@ Word  Bits    Field            Meaning
 4     2:0     tap_shift        operand shift of the taps
 4     7:3     bit_period       ``Nb`` in code periods, 0 for no bit sync
 4     11:8    sync_threshold   ``H``, histogram count that decides sync
-4     14:12   cn0_window       log2 of the C/N0 window in full updates
+4     14:12   cn0_window       ``w`` of the C/N0 window of ``2^(w + e)`` updates
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
 4     24      fll_wide         FLL angle over the whole cycle (pull-in)
@@ -709,7 +747,7 @@ half a chip apart:
 * ``C1 = 4 * 1 * 0.75 = 3.0``, ``V = 1258.3``, ``s = 7``, ``m = 629``,
   field 0x1E75;
 * ratio 1/1540, ``A.s = 18``, ``A.m = 11155759``;
-* no tap shift, bit period 20, ``H = 8``, a window of 32 updates, lock
+* no tap shift, bit period 20, ``H = 8``, ``cn0_window = 5`` (512 updates), lock
   shift 4, lock fraction 38 (0.59), ``t_offset = 7680`` (30 dB), a code
   lock threshold of 30 dB-Hz with 3 dB of hysteresis.
 
@@ -754,9 +792,8 @@ Cycle 0 is the cycle in which a dump is accepted (``item_valid_i`` and
 ``n + 17`` (CORDIC), ``n + 4`` (MAC), ``n + 3`` (reciprocal) or ``n + 6``
 (logarithm). Every hardware-loop dump runs this schedule whether it takes
 the short path or not; the short path only changes what is stored and
-sent. The window-end operations (``G``, ``PS``, ``PN`` and their
-logarithms) run on every dump, and their results are used at a window end
-only.
+sent. The C/N0 evaluation (``PN``, ``V``, ``PS`` and the logarithms) runs
+on every dump, and its result is kept only when the stored window is full.
 
 =====  ===================  ============================  ==================
 Cycle  CORDIC               MAC                           Other
@@ -765,33 +802,35 @@ Cycle  CORDIC               MAC                           Other
 2      early ``ME``                                       read word 0
 3      late ``ML``          ``X1``                        read word 2
 4      prompt ``eP``        ``X2``                        read word 3
-5                           ``II``
+5                           ``II``                        ``DM``, ``E2``, ``O - B[v]``
+6                                                         ``M``
 7                           ``CROSS``
 8                           ``DOT``
 9                           ``NBP``
 10                          ``NBD``
+11                          ``PN``
+12                          ``V``
 13                                                        normalize ``CROSS``, ``DOT``
-15     frequency ``eF``
+15     frequency ``eF``                                   log of ``PN``
+16                          ``PS``
 17                          ``LK``
-20                                                        ``S``, ``DIF``
-21                                                        reciprocal of ``S``, add ``MP``
-22                          ``FNEW``                      ``A``, ``U``
-23                          ``G``
+20                                                        ``S``, ``DIF``, log of ``PS``
+21                                                        reciprocal of ``S``, ``DEV``
+22                          ``FNEW``                      ``DS``
+23                          ``DEV^2``
 24                          ``ACC'``
 25                          ``EN``
 26                          ``Q0``
-27                          ``PS``
+27                                                        ``SS``, correct ``CN0``
 28                          ``AID1``
-29                          ``PN``
 30                          ``T1``
-31                          ``D``                         log of ``PS``
+31                          ``D``
 32                          ``AID2``
-33                                                        log of ``PN``
 34                          ``VEL'``
 36                          ``RNEW``
 37                          ``BASE'``
 38-39                                                     write words 3, 2
-41                                                        ``cmd_valid_o``, write word 0, correct ``CN0``
+41                                                        ``cmd_valid_o``, write word 0
 42                                                        write word 1, next item
 =====  ===================  ============================  ==================
 

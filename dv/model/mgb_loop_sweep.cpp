@@ -4,7 +4,7 @@
 // top-level tests cn0_sweep_* and pull_in_sweep_* in a fraction of their
 // time. The C/N0 sweep runs C/A channels on bit-aligned N-period
 // integrations with edge search at 30 to 50 dB-Hz, static or dynamic
-// Doppler, and checks every window of 32 updates against the bound of the
+// Doppler, and checks every window of a cn0_window of 5 against the bound of the
 // loop engine specification ("C/N0 estimate", "Bound"). The pull-in sweep
 // starts channels from -250 to +250 Hz and a code error, switches them to
 // the tracking profile 100 ms into a lasting PLL lock and checks the bound
@@ -43,13 +43,13 @@ constexpr int kWindow = 5;
 const int kPrns[8] = {3, 8, 11, 16, 20, 24, 28, 32};
 const double kDopplers[8] = {-3500.0, 2700.0, -1900.0, 1600.0, -2400.0, 3200.0, -3100.0, 2000.0};
 
-// bias and spread of one window of 32 updates, the specification's table
-const double kBias[6][5] = {{-3.32, -0.09, 0.00, -0.05, 0.02}, {-0.50, 0.01, -0.02, -0.00, 0.01},
-                            {-0.10, -0.02, -0.00, -0.01, -0.07}, {0.00, 0.03, -0.03, 0.03, -0.01},
-                            {0.00, -0.01, -0.02, 0.03, -0.04}, {-0.04, 0.05, 0.04, -0.01, -0.05}};
-const double kSpread[6][5] = {{10.31, 1.89, 1.28, 1.16, 1.11}, {3.78, 1.38, 1.18, 1.14, 1.14},
-                              {1.56, 1.24, 1.16, 1.14, 1.10}, {1.44, 1.17, 1.12, 1.10, 1.13},
-                              {1.27, 1.18, 1.15, 1.10, 1.13}, {1.15, 1.13, 1.18, 1.12, 1.12}};
+// bias and spread of one window at a cn0_window of 5, the specification's tables for
+// windows of full integrations (by N) and of the edge search's one-period integrations
+// (by the N of the profile, 2 ms on)
+const double kBias[6][5] = {{-0.07, 0.02, 0.01, -0.00, 0.01}, {-0.04, -0.00, 0.00, 0.02, 0.00}, {-0.01, 0.02, -0.04, 0.01, -0.02}, {0.03, 0.01, -0.02, 0.00, 0.01}, {0.00, -0.02, 0.01, 0.02, -0.02}, {-0.03, 0.02, 0.01, -0.00, 0.00}};
+const double kSpread[6][5] = {{0.97, 0.40, 0.30, 0.28, 0.28}, {0.72, 0.46, 0.42, 0.40, 0.39}, {0.76, 0.61, 0.56, 0.57, 0.54}, {0.98, 0.83, 0.80, 0.79, 0.78}, {1.25, 1.16, 1.13, 1.12, 1.15}, {1.24, 1.11, 1.10, 1.10, 1.16}};
+const double kSearchBias[6][5] = {{-0.07, -0.01, 0.01, 0.01, 0.01}, {-0.07, 0.02, 0.01, 0.01, 0.01}, {-0.04, 0.01, 0.01, 0.02, 0.01}, {0.02, 0.03, 0.02, 0.00, 0.02}, {0.15, 0.05, 0.02, 0.01, 0.03}, {0.38, 0.12, 0.07, 0.04, 0.04}};
+const double kSearchSpread[6][5] = {{0.96, 0.40, 0.31, 0.28, 0.28}, {0.97, 0.39, 0.30, 0.29, 0.28}, {0.93, 0.40, 0.31, 0.28, 0.28}, {0.98, 0.41, 0.30, 0.28, 0.28}, {0.94, 0.41, 0.32, 0.28, 0.28}, {0.87, 0.40, 0.31, 0.27, 0.27}};
 
 struct Truth {
   double code_phase, chips, carrier_phase, doppler, code_rate;
@@ -334,6 +334,7 @@ int run_pull(bool third, double cerr, unsigned seed) {
 struct Case {
   double cn0;
   std::vector<double> estimates;
+  std::vector<bool> search;
   double loss = 0.0, square = 0.0;
   int samples = 0;
   double last = -1.0;
@@ -706,7 +707,8 @@ int main(int argc, char **argv) {
   model.epoch_schedule(true, 512 * (target + 4) + 117, 4096);
 
   const long settle_ms = 200;
-  const long run_ms = settle_ms + 600 + long(periods) * (1 << kWindow) * (windows + 1);
+  const long window_ms = long(periods) << (kWindow + mgb::window_extension(periods));
+  const long run_ms = settle_ms + 600 + window_ms * (windows + 1);
   const uint64_t blocks = uint64_t(run_ms) * 4 + 16;
   const uint64_t from = 512 * (target + 4 * settle_ms);
   for (uint64_t b = 0; b < blocks; ++b) {
@@ -741,7 +743,12 @@ int main(int argc, char **argv) {
                     int(r.beat[6] >> 40 & 31));
       }
       const double v = double(r.beat[6] & 0xffff) / 256.0;
-      if (r.beat[1] >= from && v != e.last) e.estimates.push_back(v);
+      // before bit sync with N > 1 a window holds the one-period integrations of the edge search
+      const bool search = periods > 1 && !((r.beat[6] >> 18) & 1);
+      if (r.beat[1] >= from && v != e.last) {
+        e.estimates.push_back(v);
+        e.search.push_back(search);
+      }
       e.last = v;
       if (r.beat[1] < from) continue;
       const Truth t = truth(fe, c, long(r.beat[1]));
@@ -766,22 +773,27 @@ int main(int argc, char **argv) {
     const double offset_loss = e.samples ? e.loss / e.samples : 0.0;
     const double prompt = e.cn0 - 0.185 - 0.050 -
                           10.0 * std::log10(1.0 + (power - std::pow(10.0, e.cn0 / 10.0)) / kFs) + offset_loss;
-    double mean = 0.0, spread = 0.0;
+    double mean = 0.0, spread = 0.0, variance = 0.0;
     for (double v : e.estimates) mean += v - prompt;
     if (n) mean /= n;
     for (double v : e.estimates) spread += (v - prompt - mean) * (v - prompt - mean);
     if (n > 1) spread = std::sqrt(spread / (n - 1));
-    const double bias = kBias[row][k], sigma = kSpread[row][k];
-    // no bound at 30 dB-Hz and 1 ms, where the case is only reported
-    const bool bounded = !(k == 0 && periods == 1);
-    const double limit = (k == 0 ? 0.6 : 0.3) + 3.0 * sigma / std::sqrt(double(n ? n : 1));
-    int outside = 0;
-    for (double v : e.estimates) outside += std::fabs(v - prompt - bias) > 4.0 * sigma;
-    const bool ok = !bounded || (n > 0 && std::fabs(mean) <= limit && outside == 0);
+    int outside = 0, searched = 0;
+    for (int j = 0; j < n; ++j) {
+      const bool search = e.search[j];
+      const double bias = search ? kSearchBias[row][k] : kBias[row][k];
+      const double sigma = search ? kSearchSpread[row][k] : kSpread[row][k];
+      outside += std::fabs(e.estimates[j] - prompt - bias) > 4.0 * sigma;
+      variance += sigma * sigma;
+      searched += search;
+    }
+    // three standard errors of the mean of windows with the specified spreads
+    const double limit = (k == 0 ? 0.6 : 0.3) + 3.0 * std::sqrt(variance) / double(n ? n : 1);
+    const bool ok = n > 0 && std::fabs(mean) <= limit && outside == 0;
     failures += !ok;
-    std::printf("CN0 periods=%d dynamic=%d cn0=%.1f prompt=%.2f windows=%d bias=%+.2f spread=%.2f "
+    std::printf("CN0 periods=%d dynamic=%d cn0=%.1f prompt=%.2f windows=%d search=%d bias=%+.2f spread=%.2f "
                 "limit=%.2f outside=%d code_rms=%.4f %s\n",
-                periods, dynamic, e.cn0, prompt, n, mean, spread, limit, outside,
+                periods, dynamic, e.cn0, prompt, n, searched, mean, spread, limit, outside,
                 e.samples ? std::sqrt(e.square / e.samples) : 0.0, ok ? "ok" : "FAIL");
     if (!ok) {
       std::printf("  windows:");

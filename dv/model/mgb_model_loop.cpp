@@ -112,11 +112,26 @@ int64_t recip_newton(uint32_t mantissa, uint32_t seed) {
   return mac(int64_t(seed), e, 0, 15);
 }
 
-int window_bias(int w) {
-  if (w <= 0) return 0;
-  const double updates = double(1 << w);
-  const double bias = 2560.0 / std::log(10.0) * (std::log(updates / 2.0) - digamma((updates - 1.0) / 2.0));
-  return int(std::lround(bias));
+int window_bias(int v) {
+  int bias = 0;
+  if (v > 0 && v < kWindowShifts) {
+    const double updates = double(1 << v);
+    bias = int(std::lround(2560.0 / std::log(10.0) * (std::log(updates / 2.0) - digamma((updates - 1.0) / 2.0))));
+  }
+  return bias;
+}
+
+int length_offset(int n) {
+  int offset = 0;
+  if (n >= 1 && n <= kLengthOffsets) offset = int(std::lround(2560.0 * std::log10(double(n))));
+  return offset;
+}
+
+// the largest e of 4 or less with 2^e L <= 16
+int window_extension(int length) {
+  int e = 4;
+  while (e > 0 && (length << e) > 16) --e;
+  return e;
 }
 
 // Q(rho) of the envelope estimate for a prompt signal-to-noise ratio rho, in dB
@@ -313,7 +328,6 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int length = (pi - s.period_index) & 0xffff;
   const bool continuous = s.period_valid && length == s.next_length;
   const bool short_integration = continuous && length < n_periods;
-  const bool regular = continuous && length == n_periods;
   trace_.continuous = continuous;
   trace_.short_integration = short_integration;
 
@@ -385,9 +399,11 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
   if (short_path) {
     s.prompt_valid = false;
-    s.asum = 0;
-    s.psum = 0;
+    s.first_envelope = 0;
+    s.deviation_sum = 0;
+    s.square_sum = 0;
     s.count = 0;
+    s.single = false;
     if (bits_on && s.sync) s.bit_bad = true;
   } else {
     trace_.full = true;
@@ -430,41 +446,63 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     s.acc = acc;
     s.base = base;
 
-    // C/N0 window on the prompt envelope, regular updates only
-    if (!regular) {
-      s.asum = 0;
-      s.psum = 0;
-      s.count = 0;
-    } else {
-      s.asum = uint32_t(s.asum + uint32_t(mp));
-      s.psum = (s.psum + uint64_t(nbp)) & ((uint64_t(1) << 40) - 1);
-      s.count = (s.count + 1) & 0xff;
-    }
-    if (regular && s.count == (1 << p.cn0_window)) {
-      const int w = p.cn0_window;
-      const int64_t a = int64_t(s.asum >> w);
-      const int64_t u = int64_t((s.psum << 1) >> w);
-      const int64_t g = mac(a, kEnvelopeGain, 0, 24);
-      const int64_t ps = mac(g, g, -u, 15);
-      const int64_t pn = mac(g, -g, 2 * u, 15);
+    // C/N0 window evaluated at the first full update after it fills
+    const int window_length = s.single ? 1 : n_periods;
+    const int shift = p.cn0_window + window_extension(window_length);
+    if (s.count >= (1 << shift)) {
+      const int64_t mean_deviation = s.deviation_sum >> shift;
+      const int64_t mean_square = int64_t(s.square_sum >> shift);
+      const int64_t mean = int64_t(s.first_envelope) + mean_deviation;
+      const int64_t variance = mac(mean_deviation, -mean_deviation, mean_square, 8);
+      const int64_t ps = mac(mean, mean, -variance, 8);
+      const int64_t pn = mac(mean_deviation, -mean_deviation, 2 * mean_square, 7);
       // the ratio, corrected for the envelope's rise near the noise
       const int64_t q = int64_t(log_level(uint64_t(std::max<int64_t>(ps, 1))).level) -
                         log_level(uint64_t(std::max<int64_t>(pn, 1))).level;
+      const int offset = s.single ? length_offset(std::min(n_periods, kLengthOffsets)) : 0;
       int64_t cn0 = 0;
       if (q >= kEnvelopeStart) {
-        cn0 = q - envelope_correction(int((q - kEnvelopeStart) >> 5)) + p.t_offset - window_bias(w);
+        cn0 = q - envelope_correction(int((q - kEnvelopeStart) >> 5)) + p.t_offset + offset - window_bias(shift);
         cn0 = std::min<int64_t>(65535, std::max<int64_t>(0, cn0));
       }
       s.cn0 = int(cn0);
-      s.asum = 0;
-      s.psum = 0;
+      s.first_envelope = 0;
+      s.deviation_sum = 0;
+      s.square_sum = 0;
       s.count = 0;
+      s.single = false;
       if (s.cn0 >= 256 * p.cn0_threshold) {
         s.code_lock = true;
       } else if (s.cn0 < 256 * (p.cn0_threshold - p.cn0_hysteresis)) {
         s.code_lock = false;
       }
       trace_.window_closed = true;
+    }
+
+    // Windows hold continuous integrations of N periods, or of one period (which never
+    // straddles a bit edge), and of N periods only once they are on the bit edges. Other
+    // continuous updates pass the window by, and a discontinuity empties it.
+    const bool aligned = length == 1 || !bits_on || s.sync;
+    const bool countable = continuous && (length == 1 || length == n_periods) && aligned;
+    if (!continuous) {
+      s.first_envelope = 0;
+      s.deviation_sum = 0;
+      s.square_sum = 0;
+      s.count = 0;
+      s.single = false;
+    } else if (!countable) {
+      // the window keeps its updates
+    } else if (s.count == 0 || s.single != (length == 1)) {
+      s.first_envelope = uint32_t(mp);
+      s.deviation_sum = 0;
+      s.square_sum = 0;
+      s.count = 1;
+      s.single = length == 1;
+    } else {
+      const int64_t deviation = mp - int64_t(s.first_envelope);
+      s.deviation_sum = wrap_signed(s.deviation_sum + deviation, 36);
+      s.square_sum = uint64_t(mac(deviation, deviation, int64_t(s.square_sum), 8)) & ((uint64_t(1) << 51) - 1);
+      s.count = (s.count + 1) & 0xfff;
     }
 
     // bit synchronization histogram

@@ -45,11 +45,15 @@ struct LogResult {
 LogResult log_level(uint64_t v);
 int log_table(int k);
 
-// C/N0 estimate constants: sqrt(2) / K in Q.24 with the CORDIC gain K, and
-// the window bias B[w] in 1/256 dB from its digamma formula
-constexpr int64_t kEnvelopeGain = 14408027;
+// C/N0 estimate constants: the window bias B[v] in 1/256 dB from its digamma formula for
+// windows of 2^v updates (v to 11), the offset 2560 log10(N) of a window of one-period
+// integrations (N to 20) and the extra log2 of the window for integrations of L periods
+constexpr int kWindowShifts = 12;
+constexpr int kLengthOffsets = 20;
 double digamma(double x);
-int window_bias(int w);
+int window_bias(int v);
+int length_offset(int n);
+int window_extension(int length);
 
 // Envelope correction C[k] in 1/256 dB from its formula, for ratios Q from 320 (1.25 dB)
 // in steps of 32, and 0 past the last of its 128 entries
@@ -112,9 +116,11 @@ struct LoopState {
   int cn0 = 0;
   int32_t fd = 0;
   int32_t fp = 0;
-  uint32_t asum = 0;
-  uint64_t psum = 0;
+  uint32_t first_envelope = 0;  // R, the first envelope of the window
+  int64_t deviation_sum = 0;  // DS
+  uint64_t square_sum = 0;    // SS
   int count = 0;
+  bool single = false;        // the window holds one-period integrations
   int bins[20] = {0};
   int next_length = 0;  // E, the length the last command set for the next integration
   int64_t fll_cross = 0;  // SC

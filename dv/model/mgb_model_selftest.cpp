@@ -767,7 +767,7 @@ struct LoopBench {
     loop.process(it);
   }
   // taps 1 to 3 as (I, Q) pairs, early, prompt, late
-  LoopOutput dump(const int64_t taps[6], int flags = 0, int profile = 0, int periods = 1) {
+  LoopOutput dump(const int64_t taps[6], int flags = 0, int profile = 0, int periods = 1, int length = 0) {
     LoopItem it;
     it.kind = kLoopItemRecord;
     it.hw_loop = true;
@@ -779,7 +779,7 @@ struct LoopBench {
       it.beat[3 + t] = uint64_t(uint32_t(int32_t(taps[2 * t]))) |
                        (uint64_t(uint32_t(int32_t(taps[2 * t + 1]))) << 32);
     }
-    period = (period + periods) & 0xffff;
+    period = (period + (length > 0 ? length : periods)) & 0xffff;
     it.beat[7] = uint64_t(period);
     return loop.process(it);
   }
@@ -1101,27 +1101,32 @@ void test_realign() {
   }
 }
 
-// C/N0 estimate: constants, one window against the formula in double precision, and the
-// mean error of many windows of Gaussian prompts
+// C/N0 estimate: constants, one window against the formula in double precision, the mean
+// error of many windows of Gaussian prompts, noise alone, and the windows of the edge search
 void test_cn0() {
   std::printf("C/N0 estimate on the prompt envelope\n");
-  double gain = 1.0;
-  for (int i = 0; i < 16; ++i) gain *= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
-  check(kEnvelopeGain == std::llround(std::ldexp(std::sqrt(2.0) / gain, 24)), "envelope gain sqrt(2) / K in Q.24");
-  const int table[8] = {0, 2183, 730, 315, 148, 72, 35, 17};
+  const int table[12] = {0, 2183, 730, 315, 148, 72, 35, 17, 9, 4, 2, 1};
   bool same = true;
-  for (int w = 0; w < 8; ++w) same = same && window_bias(w) == table[w];
-  check(same, "window bias B[w]");
+  for (int v = 0; v < 12; ++v) same = same && window_bias(v) == table[v];
+  check(same, "window bias B[v]");
+  check(length_offset(1) == 0 && length_offset(2) == 771 && length_offset(10) == 2560 && length_offset(20) == 3331,
+        "offset 2560 log10(N) of a window of one-period integrations");
+  check(window_extension(1) == 4 && window_extension(2) == 3 && window_extension(3) == 2 &&
+            window_extension(4) == 2 && window_extension(5) == 1 && window_extension(8) == 1 &&
+            window_extension(9) == 0 && window_extension(20) == 0,
+        "window extension, the largest e of 4 or less with 2^e L <= 16");
 
+  // the example profile: 1 ms, cn0_window 5, so windows of 512 updates
   uint32_t words[8];
   example_profile(words, false, false);
+  const int updates = 512;
   std::mt19937 rng(45);
   std::normal_distribution<double> normal(0.0, 1.0);
   bool formula_ok = true;
   double worst = 0.0;
   double sum_error = 0.0;
   int windows = 0;
-  for (int trial = 0; trial < 400; ++trial) {
+  for (int trial = 0; trial < 100; ++trial) {
     LoopBench b;
     b.loop.set_profile(0, words);
     b.init(0, 107268000);
@@ -1132,35 +1137,37 @@ void test_cn0() {
     b.dump(lead);
     double envelope = 0.0, power = 0.0;
     int closed = 0;
-    for (int k = 0; k < 32; ++k) {
+    for (int k = 0; k <= updates; ++k) {
       const double phase = 0.02 * normal(rng);
       const double sign = (rng() & 1) ? 1.0 : -1.0;
       const int64_t i = std::llround(sign * amplitude * std::cos(2 * M_PI * phase) + noise * normal(rng));
       const int64_t q = std::llround(sign * amplitude * std::sin(2 * M_PI * phase) + noise * normal(rng));
       const int64_t taps[6] = {i / 2, q / 2, i, q, i / 2, q / 2};
       b.dump(taps);
+      // the window of the first 512 is evaluated at the update after it
       closed += b.loop.trace().window_closed;
-      envelope += std::hypot(double(i), double(q)) / 32.0;
-      power += (double(i) * i + double(q) * q) / 32.0;
+      if (k < updates) {
+        envelope += std::hypot(double(i), double(q)) / updates;
+        power += (double(i) * i + double(q) * q) / updates;
+      }
     }
     const double exact = 10.0 * std::log10((2.0 * envelope * envelope - power) / (2.0 * (power - envelope * envelope))) +
-                         30.0 - table[5] / 256.0;
+                         30.0 - table[9] / 256.0;
     const double got = b.loop.state(3).cn0 / 256.0;
     const double e = std::fabs(got - exact);
     worst = std::max(worst, e);
-    // The CORDIC's gain error (8 / |v|) and the truncated sums enter the noise
-    // term, which at 45 dB-Hz is 1/63 of the envelope's square, so they can
-    // move the estimate by about 0.1 dB.
-    formula_ok = formula_ok && closed == 1 && e <= 0.2;
+    // The CORDIC's gain error and the rounded squares move the estimate by a few
+    // hundredths of a dB; the envelope correction adds about 0.03 dB at 45 dB-Hz.
+    formula_ok = formula_ok && closed == 1 && b.loop.trace().window_closed && e <= 0.08;
     sum_error += got - 45.0;
     ++windows;
   }
   const double mean_error = sum_error / windows;
   std::printf("  worst difference from the formula %.4f dB, mean error of %d windows at 45 dB-Hz %+.3f dB\n",
               worst, windows, mean_error);
-  check(formula_ok, "one window of 32 updates within 0.2 dB of the formula");
-  // the specification gives +0.03 dB and 1.17 dB for one window; 400 windows average to 0.06 dB
-  check(std::fabs(mean_error - 0.03) < 0.25, "mean error of 400 windows at 45 dB-Hz");
+  check(formula_ok, "one window of 512 updates within 0.08 dB of the formula, closed at the update after it");
+  // the specification gives -0.01 dB and 0.41 dB for one window; 100 windows average to 0.04 dB
+  check(std::fabs(mean_error + 0.01) < 0.15, "mean error of 100 windows at 45 dB-Hz");
 
   // the envelope correction: the ends the specification gives, never rising
   bool falling = true;
@@ -1169,41 +1176,76 @@ void test_cn0() {
             envelope_correction(kEnvelopeSteps) == 0 && falling,
         "envelope correction falls from 2362 to 6, 0 past its end");
 
-  // noise alone: the specification gives about 40% of windows at 0 and the rest low
+  // noise alone: the specification gives about half the windows at 0 and none at 30 dB-Hz
   int zero = 0, high = 0;
-  for (int trial = 0; trial < 400; ++trial) {
+  for (int trial = 0; trial < 100; ++trial) {
     LoopBench b;
     b.loop.set_profile(0, words);
     b.init(0, 107268000);
     const int64_t lead[6] = {0, 0, 4000, 0, 0, 0};
     b.dump(lead);
-    for (int k = 0; k < 32; ++k) {
+    for (int k = 0; k <= updates; ++k) {
       const int64_t i = std::llround(4000.0 * normal(rng)), q = std::llround(4000.0 * normal(rng));
       const int64_t taps[6] = {i / 2, q / 2, i, q, i / 2, q / 2};
       b.dump(taps);
     }
     const int cn0 = b.loop.state(3).cn0;
     zero += cn0 == 0;
-    high += cn0 >= 32 * 256;
+    high += cn0 >= 30 * 256;
   }
-  std::printf("  noise alone at 1 ms: %d of 400 windows read 0, %d reach 32 dB-Hz\n", zero, high);
-  check(zero >= 120 && zero <= 200 && high <= 60, "noise alone: about 40% of windows at 0, few at 32 dB-Hz");
+  std::printf("  noise alone at 1 ms: %d of 100 windows read 0, %d reach 30 dB-Hz\n", zero, high);
+  check(zero >= 30 && zero <= 70 && high == 0, "noise alone: about half the windows at 0, none at 30 dB-Hz");
 
-  // a discontinuity empties the window, so 32 more updates are needed
-  LoopBench b;
-  b.loop.set_profile(0, words);
-  b.init(0, 107268000);
-  const int64_t taps[6] = {50000, 0, 100000, 0, 50000, 0};
-  int closed = 0;
-  for (int k = 0; k < 20; ++k) b.dump(taps);
-  b.period = (b.period + 3) & 0xffff;
-  for (int k = 0; k < 32; ++k) {
+  // a discontinuity empties the window, so 512 more updates are needed
+  {
+    LoopBench b;
+    b.loop.set_profile(0, words);
+    b.init(0, 107268000);
+    const int64_t taps[6] = {50000, 0, 100000, 0, 50000, 0};
+    int closed = 0;
+    for (int k = 0; k < 20; ++k) b.dump(taps);
+    b.period = (b.period + 3) & 0xffff;
+    for (int k = 0; k <= updates; ++k) {
+      b.dump(taps);
+      closed += b.loop.trace().window_closed;
+    }
+    check(closed == 0, "no window closes within 513 dumps of a discontinuity");
     b.dump(taps);
-    closed += b.loop.trace().window_closed;
+    check(b.loop.trace().window_closed, "the window is evaluated at the update after its 512th");
   }
-  check(closed == 0, "no window closes within 32 dumps of a discontinuity");
-  b.dump(taps);
-  check(b.loop.trace().window_closed, "the window closes on the 32nd regular update after it");
+
+  // 4-period integrations with bits on: none counts before bit sync, and the edge search's
+  // one-period integrations fill windows of 512 with the offset 10 log10(4)
+  {
+    uint32_t four[8];
+    example_profile(four, false, false);
+    four[5] = (four[5] & 0xffff0000u) | uint32_t(std::lround(-10.0 * std::log10(4.0e-3) * 256.0));
+    LoopBench b;
+    b.loop.set_profile(0, four);
+    b.init(0, 107268000);
+    const double noise = 4000.0;
+    const double amplitude = noise * std::sqrt(2.0 * std::pow(10.0, 4.5) * 1.0e-3);
+    int length = 4, searched = 0, closed_long = 0, closed = 0;
+    double estimate = 0.0;
+    for (int k = 0; k < 1400 && closed == 0; ++k) {
+      const double scale = std::sqrt(double(length));
+      const double sign = (rng() & 1) ? 1.0 : -1.0;
+      const int64_t i = std::llround(sign * amplitude * length + noise * scale * normal(rng));
+      const int64_t q = std::llround(noise * scale * normal(rng));
+      const int64_t taps[6] = {i / 2, q / 2, i, q, i / 2, q / 2};
+      const LoopOutput out = b.dump(taps, 0, 0, 4, length);
+      if (b.loop.trace().window_closed) {
+        if (length == 4) ++closed_long;
+        else ++closed;
+        estimate = b.loop.state(3).cn0 / 256.0;
+      }
+      searched += length == 1;
+      length = (out.has_command && out.command.align) ? out.command.int_count : 4;
+    }
+    std::printf("  edge search at N = 4: %d one-period updates, estimate %.2f dB-Hz for 45\n", searched, estimate);
+    check(closed_long == 0 && closed == 1 && std::fabs(estimate - 45.0) < 2.0,
+          "edge-search windows at N = 4 give C/N0 before bit sync, with their own offset");
+  }
 }
 
 // the loop engine inside the full model: loop-init at a commit, commands at the next visit,

@@ -11,37 +11,19 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "rtl" / "lo
 import gen_loop_tables  # noqa: E402
 
 CORRECTION = gen_loop_tables.envelope_corrections()
-
-CORDIC_GAIN = float(np.prod(np.sqrt(1.0 + 2.0 ** (-2.0 * np.arange(16)))))
-ENVELOPE_GAIN = 14408027
-WINDOW_BIAS = [0, 2183, 730, 315, 148, 72, 35, 17]
+LENGTH_OFFSET = gen_loop_tables.length_offsets()
+WINDOW_BIAS = gen_loop_tables.window_biases()
+ANGLES = gen_loop_tables.cordic_angles()
 LIMIT = 2 ** 22 - 1
-
-
-def digamma(x):
-    result = 0.0
-    while x < 8.0:
-        result -= 1.0 / x
-        x += 1.0
-    return (result + np.log(x) - 1.0 / (2.0 * x) - 1.0 / (12.0 * x ** 2) + 1.0 / (120.0 * x ** 4)
-            - 1.0 / (252.0 * x ** 6))
-
-
-def check_constants():
-    """The envelope gain and the window bias table of the specification."""
-    assert ENVELOPE_GAIN == round(2 ** 24 * np.sqrt(2.0) / CORDIC_GAIN)
-    for window in range(1, 8):
-        updates = 2 ** window
-        bias = 10.0 / np.log(10.0) * (np.log(updates / 2.0) - digamma((updates - 1) / 2.0))
-        assert WINDOW_BIAS[window] == round(256.0 * bias), window
+LENGTHS = [1, 2, 4, 5, 10, 20]
 
 
 def mac(a, b, s, c):
     """c + round(a * b / 2^s) with the MAC's rounding."""
-    p = a * b
-    if s == 0:
-        return c + p
-    return c + ((p + (1 << (s - 1))) >> s)
+    result = c + a * b
+    if s > 0:
+        result = c + ((a * b + (1 << (s - 1))) >> s)
+    return result
 
 
 def level(v):
@@ -49,10 +31,35 @@ def level(v):
     return np.floor(2560.0 * np.log10(np.maximum(v, 1)) + 0.5).astype(np.int64)
 
 
-def integrations(rng, trials, updates, cn0, periods, sigma, phase_rms, amplitude_rms):
-    """Prompt I and Q of continuous, bit-aligned integrations."""
-    t = 1.0e-3 * periods
-    noise = sigma * np.sqrt(periods)
+def cordic_magnitude(i, q):
+    """The CORDIC's vectoring magnitude, bit for bit (gain included, truncating shifts)."""
+    x = np.abs(i)
+    y = np.where(i < 0, -q, q)
+    for k in range(len(ANGLES)):
+        xs = x >> k
+        ys = y >> k
+        up = y >= 0
+        x, y = np.where(up, x + ys, x - ys), np.where(up, y - xs, y + xs)
+    return x
+
+
+def window_shift(window, length):
+    """log2 of the window in updates: the profile's, plus the largest e of 4 or less with 2^e L <= 16."""
+    extension = 4
+    while extension > 0 and length << extension > 16:
+        extension -= 1
+    return window + extension
+
+
+def tap_shift(periods):
+    """The operand shift that keeps an integration of the given length from clamping."""
+    return (periods - 1).bit_length()
+
+
+def integrations(rng, trials, updates, cn0, periods, length, sigma, shift, phase_rms, amplitude_rms):
+    """Prompt I and Q of continuous, bit-aligned integrations of the given length."""
+    t = 1.0e-3 * length
+    noise = sigma * np.sqrt(length)
     a = noise * np.sqrt(2.0 * 10.0 ** (cn0 / 10.0) * t)
     shape = (trials, updates)
     bits = rng.choice([-1.0, 1.0], size=shape)
@@ -60,73 +67,80 @@ def integrations(rng, trials, updates, cn0, periods, sigma, phase_rms, amplitude
     gain = 1.0 + rng.normal(0.0, amplitude_rms, size=shape)
     i = a * gain * bits * np.cos(phase) + noise * rng.normal(size=shape)
     q = a * gain * bits * np.sin(phase) + noise * rng.normal(size=shape)
-    i = np.clip(np.round(i), -LIMIT, LIMIT).astype(np.int64)
-    q = np.clip(np.round(q), -LIMIT, LIMIT).astype(np.int64)
+    i = np.clip(np.floor(i).astype(np.int64) >> shift, -LIMIT, LIMIT)
+    q = np.clip(np.floor(q).astype(np.int64) >> shift, -LIMIT, LIMIT)
     return i, q
 
 
-def estimate_envelope(i, q, window, t_offset):
-    """The specified estimator: prompt envelope from the CORDIC, 1/256 dB-Hz."""
-    magnitude = np.floor(CORDIC_GAIN * np.hypot(i, q)).astype(np.int64)
-    power = mac(q, q, 16, mac(i, i, 16, 0))
-    assert i.shape[1] == 1 << window
-    amplitude = magnitude.sum(axis=1) >> window
-    twice_power = (power.sum(axis=1) << 1) >> window
-    scaled = mac(amplitude, ENVELOPE_GAIN, 24, 0)
-    signal = mac(scaled, scaled, 15, -twice_power)
-    noise = mac(scaled, -scaled, 15, twice_power << 1)
+def estimate_envelope(i, q, shift, t_offset):
+    """The specified estimator, 1/256 dB-Hz, for windows of 2^shift updates."""
+    magnitude = cordic_magnitude(i, q)
+    assert i.shape[1] == 1 << shift
+    reference = magnitude[:, :1]
+    deviation = magnitude - reference
+    total = deviation.sum(axis=1)
+    squares = mac(deviation, deviation, 8, 0).sum(axis=1)
+    mean_deviation = total >> shift
+    mean_square = squares >> shift
+    mean = reference[:, 0] + mean_deviation
+    variance = mac(mean_deviation, -mean_deviation, 8, mean_square)
+    signal = mac(mean, mean, 8, -variance)
+    noise = mac(mean_deviation, -mean_deviation, 7, mean_square << 1)
     raw = level(signal) - level(noise)
     step = np.clip((raw - gen_loop_tables.CORRECTION_START) >> 5, 0, len(CORRECTION))
     correction = np.append(np.array(CORRECTION), 0)[step]
-    estimate = np.clip(raw - correction + t_offset - WINDOW_BIAS[window], 0, 65535)
+    estimate = np.clip(raw - correction + t_offset - WINDOW_BIAS[shift], 0, 65535)
     return np.where(raw < gen_loop_tables.CORRECTION_START, 0, estimate)
-
-
-def estimate_inphase(i, q, window, t_offset):
-    """The earlier estimator from the in-phase amplitude, for comparison."""
-    power = mac(q, q, 16, mac(i, i, 16, 0))
-    amplitude = np.abs(i).sum(axis=1) >> window
-    average = power.sum(axis=1) >> window
-    signal = mac(amplitude, amplitude, 16, 0)
-    noise = mac(amplitude, -amplitude, 16, average)
-    return np.clip(level(signal) - level(noise) + t_offset, 0, 65535)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=2000)
-    parser.add_argument("--window", type=int, default=5, help="log2 of the window in updates")
+    parser.add_argument("--window", type=int, default=5, help="the profile's cn0_window")
     parser.add_argument("--sigma", type=float, default=3845.0,
-                        help="noise per component of a 1 ms integration")
+                        help="noise per component of a 1 ms integration before the tap shift")
     parser.add_argument("--phase", type=float, default=0.0, help="residual phase, rms degrees")
     parser.add_argument("--amplitude", type=float, default=0.0, help="amplitude wander, rms fraction")
-    parser.add_argument("--inphase", action="store_true", help="study the in-phase estimator")
+    parser.add_argument("--search", action="store_true",
+                        help="windows of one-period integrations at each length's tap shift")
     parser.add_argument("--floor", action="store_true",
-                        help="add a column of noise alone, as the estimate's mean and spread in dB-Hz")
+                        help="add a column of noise alone, as the estimate's mean and spread in dB-Hz,"
+                        " and the share of its windows at 30 and 32 dB-Hz or more")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
-    check_constants()
 
     rng = np.random.default_rng(args.seed)
-    updates = 1 << args.window
-    estimator = estimate_inphase if args.inphase else estimate_envelope
-    print(f"window {updates} updates, {args.trials} trials, noise {args.sigma:g} per 1 ms, "
+    zeros = 0
+    low = high = 0.0
+    print(f"cn0_window {args.window}, {args.trials} trials, noise {args.sigma:g} per 1 ms, "
           f"phase {args.phase:g} deg rms, amplitude {args.amplitude:g} rms, "
-          f"{'in-phase' if args.inphase else 'envelope'} estimator")
+          f"{'one-period integrations of the edge search' if args.search else 'full integrations'}")
     print("bias and spread (mean and standard deviation of the error) in dB")
     cn0s = [-100.0, 30.0, 35.0, 40.0, 45.0, 50.0] if args.floor else [30.0, 35.0, 40.0, 45.0, 50.0]
-    print("N (ms) " + "".join(f"  {c:>4.0f} dB-Hz    " if c > 0 else "  noise alone    "
-                              for c in cn0s))
-    for periods in [1, 2, 4, 5, 10, 20]:
-        t_offset = int(np.floor(-10.0 * np.log10(1.0e-3 * periods) * 256.0 + 0.5))
-        row = f"{periods:>6} "
+    print("N (ms) updates tap " + "".join(f"  {c:>4.0f} dB-Hz    " if c > 0 else "  noise alone (>=30, >=32)   "
+                                          for c in cn0s))
+    for periods in LENGTHS:
+        length = 1 if args.search else periods
+        shift = window_shift(args.window, length)
+        taps = tap_shift(periods)
+        t_offset = int(np.floor(-10.0 * np.log10(1.0e-3 * periods) * 256.0 + 0.5)) + LENGTH_OFFSET[periods - 1]
+        if not args.search:
+            t_offset -= LENGTH_OFFSET[periods - 1]
+        row = f"{periods:>6} {1 << shift:>7} {taps:>3} "
         for cn0 in cn0s:
-            i, q = integrations(rng, args.trials, updates, cn0, periods, args.sigma,
+            i, q = integrations(rng, args.trials, 1 << shift, cn0, periods, length, args.sigma, taps,
                                 np.radians(args.phase), args.amplitude)
-            estimate = estimator(i, q, args.window, t_offset) / 256.0
+            estimate = estimate_envelope(i, q, shift, t_offset) / 256.0
             error = estimate - (0.0 if cn0 < 0 else cn0)
             row += f"  {error.mean():+6.2f} {error.std():5.2f}  "
-        print(row)
+            if cn0 > 0:
+                zeros += int(np.sum(estimate == 0))
+                low = min(low, float(np.min(error - error.mean()) / error.std()))
+                high = max(high, float(np.max(error - error.mean()) / error.std()))
+            if cn0 < 0:
+                row += f"({np.mean(estimate >= 30.0):5.3f} {np.mean(estimate >= 32.0):5.3f})   "
+        print(row, flush=True)
+    print(f"with a signal: {zeros} windows at 0, windows from {low:+.2f} to {high:+.2f} spreads about their bias")
 
 
 if __name__ == "__main__":

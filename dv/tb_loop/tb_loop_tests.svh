@@ -474,9 +474,10 @@
 
     // C/N0 at 45 and 38 dB-Hz while the carrier phase wanders by a sawtooth of 12 degrees peak
     // that steps once per integration and repeats every six, as the three-level carrier table
-    // gives near zero Doppler. The mean of 24 windows of 32 updates must lie within the
-    // specification's bias (0.2 dB at these levels) plus three standard errors of the mean
-    // (0.7 dB) of the signal's C/N0, and no window may be off by more than five spreads (6 dB).
+    // gives near zero Doppler. At 1 ms a window holds 512 updates and is evaluated at the update
+    // after it. The mean of 8 windows must lie within the specification's 0.3 dB plus three
+    // standard errors of the mean (0.4 dB spread at these levels, so 0.73 dB in all) of the
+    // signal's C/N0, and no window may be off by more than five spreads (2 dB).
     task automatic test_cn0_phase();
       int channels[$] = '{20, 21};
       real truth[2] = '{45.0, 38.0};
@@ -496,10 +497,11 @@
         worst[k] = 0.0;
       end
       windows = 0;
-      for (int n = 0; n < 32 * 34; n++) begin
+      for (int n = 0; n <= 513 + 512 * 8; n++) begin
         foreach (channels[k]) closed_step(channels[k]);
-        // a window closes on every 32nd regular update, and the first update is not regular
-        if (n >= 32 * 10 && n % 32 == 0) begin
+        // the first update is not continuous, so windows are evaluated at 513 + 512 k; the
+        // first one is left out while the loops settle
+        if (n >= 513 + 512 && (n - 513) % 512 == 0) begin
           windows++;
           foreach (channels[k]) begin
             read_status(channels[k], status);
@@ -513,11 +515,11 @@
       foreach (channels[k]) begin
         $display("  channel %0d at %0.1f dB-Hz: mean C/N0 %f dB-Hz over %0d windows, worst error %f dB",
                  channels[k], truth[k], sum[k] / windows, windows, worst[k]);
-        if (abs_real(sum[k] / windows - truth[k]) > 0.9) begin
+        if (abs_real(sum[k] / windows - truth[k]) > 0.73) begin
           fail($sformatf("channel %0d: mean C/N0 %f dB-Hz, the signal has %0.1f", channels[k],
                          sum[k] / windows, truth[k]));
         end
-        if (worst[k] > 6.0) fail($sformatf("channel %0d: a window off by %f dB", channels[k],
+        if (worst[k] > 2.0) fail($sformatf("channel %0d: a window off by %f dB", channels[k],
                                            worst[k]));
       end
     endtask
@@ -616,6 +618,82 @@
       if (!synced) fail($sformatf("N = %0d: no bit sync", n));
       if (n > 1 && searches == 0) fail($sformatf("N = %0d: no one-period search", n));
       if (bits_seen < 12) fail($sformatf("N = %0d: %0d bits after sync", n, bits_seen));
+    endtask
+
+    // C/N0 windows on bit-aligned integrations. At 50 dB-Hz with N = 20 and tap shift 5 the
+    // noise is 1/4000 of the envelope's square, and at 30 dB-Hz with N = 1 a window of 512
+    // updates must still hold a bounded estimate. With N = 4 and a sync threshold of 15 the
+    // edge search outlasts a window, so the first estimates come from its one-period
+    // integrations, and no window may hold 4-period integrations that straddle a bit edge.
+    // Every window must lie within four spreads of the specification's bias, and the mean of
+    // the full-integration windows within 0.3 dB (0.6 dB at 30 dB-Hz) plus three standard
+    // errors of the mean.
+    task automatic test_cn0_windows();
+      cn0_window_run(56, 20, 5, 8, 50.0, 5, 0.00, 1.16, 0.04, 0.27, 1'b0);
+      cn0_window_run(57, 1, 0, 8, 30.0, 5, -0.07, 0.97, -0.07, 0.97, 1'b0);
+      cn0_window_run(58, 4, 2, 15, 45.0, 3, 0.01, 0.57, 0.02, 0.28, 1'b1);
+    endtask
+
+    task automatic cn0_window_run(int c, int n, int tap_shift, int threshold, real cn0, int windows,
+                                  real bias, real spread, real search_bias, real search_spread,
+                                  bit search_first);
+      loop_setting_t g;
+      int channels[$];
+      logic [63:0] status;
+      logic [15:0] last;
+      int full;
+      int searched;
+      real sum;
+      real error;
+      real limit;
+      channels.push_back(c);
+      g = tracking_setting();
+      g.t = 0.001 * n;
+      g.tap_shift = tap_shift;
+      g.sync_threshold = threshold;
+      g.pll_bn = (n >= 10) ? 100.0 / n : 15.0;
+      g.dll_bn = (n >= 10) ? 0.5 : 1.0;
+      load_profile(4, make_profile(g));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[c].profile = 4;
+      chans[c].int_periods = n;
+      make_plant(c, -1200.0 + 300.0 * n, 2.0, 0.05, cn0);
+      plant_periods(chans[c].plant, period_samples, 20, int'(rnd() % 20));
+      push(init_item(c));
+      last = '0;
+      full = 0;
+      searched = 0;
+      sum = 0.0;
+      for (int k = 0; k < 4000 && full < windows; k++) begin
+        closed_period_step(c);
+        push(meas_item(c));
+        drain();
+        status = last_status[c];
+        if (status[15:0] == last) continue;
+        last = status[15:0];
+        error = real'(status[15:0]) / 256.0 - cn0;
+        // before sync with N > 1 only the edge search's one-period integrations fill windows
+        if (n > 1 && !status[18]) begin
+          searched++;
+          if (abs_real(error - search_bias) > 4.0 * search_spread) begin
+            fail($sformatf("N = %0d at %0.1f dB-Hz: edge-search window off by %f dB", n, cn0, error));
+          end
+        end else begin
+          if (search_first && searched == 0) begin
+            fail($sformatf("N = %0d: no C/N0 from the edge search before sync", n));
+          end
+          full++;
+          sum += error;
+          if (abs_real(error - bias) > 4.0 * spread) begin
+            fail($sformatf("N = %0d at %0.1f dB-Hz: window off by %f dB", n, cn0, error));
+          end
+        end
+      end
+      limit = (cn0 < 32.5 ? 0.6 : 0.3) + 3.0 * spread / $sqrt(real'(windows));
+      $display("  N = %0d, tap shift %0d at %0.1f dB-Hz: %0d edge-search windows, mean error %f dB over %0d windows, bound %f",
+               n, tap_shift, cn0, searched, full > 0 ? sum / full : 0.0, full, limit);
+      if (full < windows) fail($sformatf("N = %0d: %0d C/N0 windows, expected %0d", n, full, windows));
+      else if (abs_real(sum / full) > limit) fail($sformatf("N = %0d at %0.1f dB-Hz: mean C/N0 error %f dB", n, cn0, sum / full));
     endtask
 
     // one closed-loop dump of a plant in period mode
@@ -1073,7 +1151,7 @@
 
     // ---------------------------------------------------------------- test list
 
-    localparam int NumDirected = 21;
+    localparam int NumDirected = 22;
     localparam int RandomTest = 99;
     string test_names[NumDirected] = '{
         "init_dump",
@@ -1096,7 +1174,8 @@
         "cn0_phase",
         "realign",
         "discontinuity",
-        "pull_in_edge"
+        "pull_in_edge",
+        "cn0_windows"
     };
     string only_test = "";
 
@@ -1123,6 +1202,7 @@
         18: test_realign();
         19: test_discontinuity();
         20: test_pull_in_edge();
+        21: test_cn0_windows();
         default: test_random(seed_value);
       endcase
     endtask

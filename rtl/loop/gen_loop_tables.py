@@ -15,6 +15,8 @@ SEGMENTS = 64
 CORRECTION_START = 320
 CORRECTION_STEP = 32
 CORRECTION_STEPS = 128
+WINDOW_SHIFTS = 12
+LENGTHS = 20
 LOG_SCALE_SHIFT = 26
 PACKAGE = pathlib.Path(__file__).with_name("mgb_loop_tables_pkg.sv")
 
@@ -110,6 +112,30 @@ def envelope_corrections():
     return values
 
 
+def digamma(x):
+    result = 0.0
+    while x < 10.0:
+        result -= 1.0 / x
+        x += 1.0
+    inv2 = 1.0 / (x * x)
+    return (result + math.log(x) - 0.5 / x
+            - inv2 * (1.0 / 12 - inv2 * (1.0 / 120 - inv2 * (1.0 / 252 - inv2 / 240))))
+
+
+def window_biases():
+    """Mean of the logarithm of a window's noise estimate at high C/N0, 1/256 dB, by log2 of the window."""
+    values = [0]
+    for shift in range(1, WINDOW_SHIFTS):
+        updates = 2**shift
+        values.append(round(2560 / math.log(10) * (math.log(updates / 2) - digamma((updates - 1) / 2))))
+    return values
+
+
+def length_offsets():
+    """2560 log10(N) for N of 1 to 20 periods, the offset of a window of one-period integrations."""
+    return [round(2560 * math.log10(n)) for n in range(1, LENGTHS + 1)]
+
+
 def array_lines(name, width, values, per_line=1):
     lines = [f"  localparam logic [{width - 1}:0] {name}[{len(values)}] = '{{"]
     for start in range(0, len(values), per_line):
@@ -121,7 +147,7 @@ def array_lines(name, width, values, per_line=1):
     return lines
 
 
-def package_text(angles, seeds, points, scale, corrections):
+def package_text(angles, seeds, points, scale, corrections, biases, offsets):
     bases = points[:SEGMENTS]
     slopes = [points[k + 1] - points[k] for k in range(SEGMENTS)]
     lines = [
@@ -146,7 +172,13 @@ def package_text(angles, seeds, points, scale, corrections):
         f"  localparam logic [19:0] LogScale = 20'd{scale};",
         "",
         "  // C/N0 envelope correction, 1/256 dB, by 1/8 dB step of the estimated ratio",
-        *array_lines("EnvelopeCorrection", 12, corrections, per_line=8),
+        *array_lines("EnvelopeCorrection", 12, corrections),
+        "",
+        "  // C/N0 window bias, 1/256 dB, by log2 of the window in updates",
+        *array_lines("WindowBias", 12, biases),
+        "",
+        "  // C/N0 offset of a window of one-period integrations, 1/256 dB, by N - 1",
+        *array_lines("LengthOffset", 12, offsets),
         "  // verilator lint_on UNUSEDPARAM",
         "",
         "endpackage",
@@ -162,7 +194,10 @@ def main():
     assert max(points[k + 1] - points[k] for k in range(SEGMENTS)) < 2**11
     corrections = envelope_corrections()
     assert max(corrections) < 2**12
-    text = package_text(angles, seeds, points, scale, corrections)
+    biases = window_biases()
+    offsets = length_offsets()
+    assert max(biases) < 2**12 and max(offsets) < 2**12
+    text = package_text(angles, seeds, points, scale, corrections, biases, offsets)
 
     if "--check" in sys.argv[1:]:
         if PACKAGE.read_text() != text:

@@ -90,6 +90,7 @@ module mgb_loop_datapath
   logic continuous_q;
   logic measured_q;
   logic regular_q;
+  logic one_period_q;
   logic short_length_q;
 
   assign period_step = period_index_i - track_q.last_period;
@@ -101,6 +102,8 @@ module mgb_loop_datapath
           track_q.prompt_valid;
       regular_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
           (track_q.next_length == int_periods_i);
+      one_period_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length == IntCountWidth'(1));
       short_length_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
           (track_q.next_length < int_periods_i);
     end
@@ -203,7 +206,10 @@ module mgb_loop_datapath
   logic signed [AngleWidth-1:0] code_error_next;
   logic [16:0] recip_mantissa_next;
   logic [15:0] recip_seed_next;
-  operand_t average_next;
+  operand_t deviation;
+  operand_t mean_deviation;
+  operand_t mean;
+  accum_t mean_square;
   operand_t mac_a;
   operand_t mac_b;
   accum_t mac_c;
@@ -222,8 +228,7 @@ module mgb_loop_datapath
 
   // Lock detectors and C/N0
   logic [EnvelopeWidth-1:0] envelope;
-  accum_t twice_power;
-  operand_t envelope_gain_q;
+  logic cn0_aligned;
   logic signed [31:0] filtered_power_q;
   logic signed [31:0] filtered_difference_q;
   logic pll_lock_q;
@@ -238,13 +243,19 @@ module mgb_loop_datapath
       .step_i               (step_i),
       .envelope_i           (envelope),
       .short_i              (short_i),
+      .continuous_i         (continuous_q),
       .regular_i            (regular_q),
+      .one_period_i         (one_period_q),
+      .aligned_i            (cn0_aligned),
+      .int_periods_i        (int_periods_i),
       .profile_i            (profile_i),
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
       .mac_result_i         (mac_result),
-      .average_o            (average_next),
-      .twice_power_o        (twice_power),
+      .deviation_o          (deviation),
+      .mean_deviation_o     (mean_deviation),
+      .mean_o               (mean),
+      .mean_square_o        (mean_square),
       .filtered_power_o     (filtered_power_q),
       .filtered_difference_o(filtered_difference_q),
       .pll_lock_o           (pll_lock_q),
@@ -303,7 +314,7 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_c = filter_q.velocity;
         end
-        StepEnvelopeGain: begin
+        StepSquare: begin
           mac_valid = 1'b1;
         end
         StepIntegral: begin
@@ -321,13 +332,17 @@ module mgb_loop_datapath
         StepQuotient: begin
           mac_valid = 1'b1;
         end
-        StepSignal: begin
-          mac_valid = 1'b1;
-          mac_c = -twice_power;
-        end
         StepNoise: begin
           mac_valid = 1'b1;
-          mac_c = twice_power <<< 1;
+          mac_c = mean_square <<< 1;
+        end
+        StepVariance: begin
+          mac_valid = 1'b1;
+          mac_c = mean_square;
+        end
+        StepSignal: begin
+          mac_valid = 1'b1;
+          mac_c = -mac_result;
         end
         StepAidLow: begin
           mac_valid = 1'b1;
@@ -403,10 +418,10 @@ module mgb_loop_datapath
           next_b = gain_operand(phase_error_next);
           next_shift = profile_i.pll_proportional.shift;
         end
-        StepEnvelopeGain - 6'd1: begin
-          next_a = average_next;
-          next_b = operand_t'(EnvelopeGain);
-          next_shift = 6'd24;
+        StepSquare - 6'd1: begin
+          next_a = deviation;
+          next_b = deviation;
+          next_shift = 6'd8;
         end
         StepIntegral - 6'd1: begin
           next_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
@@ -428,15 +443,20 @@ module mgb_loop_datapath
           next_b = operand_t'(recip_seed);
           next_shift = 6'd15;
         end
-        StepSignal - 6'd1: begin
-          next_a = envelope_gain_q;
-          next_b = envelope_gain_q;
-          next_shift = 6'd15;
-        end
         StepNoise - 6'd1: begin
-          next_a = envelope_gain_q;
-          next_b = -envelope_gain_q;
-          next_shift = 6'd15;
+          next_a = mean_deviation;
+          next_b = -mean_deviation;
+          next_shift = 6'd7;
+        end
+        StepVariance - 6'd1: begin
+          next_a = mean_deviation;
+          next_b = -mean_deviation;
+          next_shift = 6'd8;
+        end
+        StepSignal - 6'd1: begin
+          next_a = mean;
+          next_b = mean;
+          next_shift = 6'd8;
         end
         StepAidLow - 6'd1: begin
           next_a = operand_t'(profile_i.ratio);
@@ -546,13 +566,6 @@ module mgb_loop_datapath
     end
   end
 
-  // The envelope gain leaves the MAC in the step the carrier change is formed
-  always_ff @(posedge clk_i) begin
-    if (active && step_i == StepEnvelopeGain + MacLatency) begin
-      envelope_gain_q <= operand_t'(mac_result);
-    end
-  end
-
   // Bit synchronization
   logic [PositionWidth-1:0] bit_position;
   logic [PositionWidth-1:0] bit_edge;
@@ -611,6 +624,9 @@ module mgb_loop_datapath
   logic [IntCountWidth-1:0] command_count;
 
   assign search = search_enabled && pll_lock_q && !bit_sync;
+
+  // A C/N0 window takes N-period integrations only once they are on the bit edges
+  assign cn0_aligned = one_period_q || !search_enabled || track_q.bit_sync;
   assign command_align = align || search;
   assign command_count = align ? align_count : search ? IntCountWidth'(1) : '0;
 
@@ -687,14 +703,17 @@ module mgb_loop_datapath
                    active && step_i == StepCross + MacLatency |->
                    mac_out_valid && mac_tag == 8'(StepCross));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == StepEnvelopeGain + MacLatency |->
-                   mac_out_valid && mac_tag == 8'(StepEnvelopeGain));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == StepSignal + MacLatency |->
-                   mac_out_valid && mac_tag == 8'(StepSignal));
+                   active && step_i == StepSquare + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepSquare));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == StepNoise + MacLatency |->
                    mac_out_valid && mac_tag == 8'(StepNoise));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepSignal |->
+                   mac_out_valid && mac_tag == 8'(StepVariance));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepSignal + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepSignal));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == StepCommand |-> mac_out_valid && mac_tag == 8'(StepCode));
   assert property (@(posedge clk_i) disable iff (!rst_ni)

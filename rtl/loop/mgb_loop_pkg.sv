@@ -45,16 +45,17 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepDot = 6'd8;
   localparam logic [StepWidth-1:0] StepPower = 6'd9;
   localparam logic [StepWidth-1:0] StepDifference = 6'd10;
+  localparam logic [StepWidth-1:0] StepNoise = 6'd11;
+  localparam logic [StepWidth-1:0] StepVariance = 6'd12;
+  localparam logic [StepWidth-1:0] StepSignal = 6'd16;
   localparam logic [StepWidth-1:0] StepLock = 6'd17;
   localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
-  localparam logic [StepWidth-1:0] StepEnvelopeGain = 6'd23;
+  localparam logic [StepWidth-1:0] StepSquare = 6'd23;
   localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
   localparam logic [StepWidth-1:0] StepNewton = 6'd25;
   localparam logic [StepWidth-1:0] StepQuotient = 6'd26;
   localparam logic [StepWidth-1:0] StepIntegral = 6'd27;
   localparam logic [StepWidth-1:0] StepAidLow = 6'd28;
-  localparam logic [StepWidth-1:0] StepSignal = 6'd29;
-  localparam logic [StepWidth-1:0] StepNoise = 6'd30;
   localparam logic [StepWidth-1:0] StepDiscriminator = 6'd31;
   localparam logic [StepWidth-1:0] StepAidHigh = 6'd32;
   localparam logic [StepWidth-1:0] StepVelocity = 6'd34;
@@ -69,8 +70,10 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepVelocityHigh = 6'd5;
   localparam logic [StepWidth-1:0] StepLockPower = 6'd15;
   localparam logic [StepWidth-1:0] StepLockDifference = 6'd16;
+  localparam logic [StepWidth-1:0] StepWindowShift = 6'd5;
+  localparam logic [StepWidth-1:0] StepWindowMean = 6'd6;
   localparam logic [StepWidth-1:0] StepWindow = 6'd21;
-  localparam logic [StepWidth-1:0] StepAverage = 6'd22;
+  localparam logic [StepWidth-1:0] StepWindowSum = 6'd22;
 
   // Bit synchronization
   localparam logic [StepWidth-1:0] StepPosition = 6'd6;
@@ -80,11 +83,11 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepRealignCount = 6'd10;
 
   // Logarithms, straight from the MAC results
-  localparam logic [StepWidth-1:0] StepLogSignal = StepSignal + MacLatency;
   localparam logic [StepWidth-1:0] StepLogNoise = StepNoise + MacLatency;
-  localparam logic [StepWidth-1:0] StepSignalLevel = StepLogSignal + LogLatency;
+  localparam logic [StepWidth-1:0] StepLogSignal = StepSignal + MacLatency;
   localparam logic [StepWidth-1:0] StepNoiseLevel = StepLogNoise + LogLatency;
-  localparam logic [StepWidth-1:0] StepCorrection = StepNoiseLevel + 6'd1;
+  localparam logic [StepWidth-1:0] StepSignalLevel = StepLogSignal + LogLatency;
+  localparam logic [StepWidth-1:0] StepCorrection = StepSignalLevel + 6'd1;
 
   // State writes and the command
   localparam logic [StepWidth-1:0] StepWriteHistogram = 6'd38;
@@ -103,21 +106,10 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepInitHistogram = 6'd3;
   localparam logic [StepWidth-1:0] StepInitLast = 6'd4;
 
-  // C/N0 constants: sqrt(2) over the CORDIC gain in Q24, the window bias in 1/256 dB, and the
-  // ratio where the envelope correction table starts and the log2 of its step, in 1/256 dB
+  // C/N0 constants: the ratio where the envelope correction table starts and the log2 of its
+  // step, in 1/256 dB
   localparam int unsigned CorrectionStart = 320;
   localparam int unsigned CorrectionStepShift = 5;
-  localparam int unsigned EnvelopeGain = 14408027;
-  localparam logic [11:0] WindowBias[8] = '{
-      12'd0,
-      12'd2183,
-      12'd730,
-      12'd315,
-      12'd148,
-      12'd72,
-      12'd35,
-      12'd17
-  };
 
   // State word indices
   localparam logic [1:0] WordFilter = 2'd0;
@@ -161,10 +153,12 @@ package mgb_loop_pkg;
 
   // Word 2: lock filters and C/N0 window
   typedef struct packed {
-    logic [111:0]       reserved;
-    logic [7:0]         count;
-    logic [39:0]        power_sum;
-    logic [31:0]        amplitude_sum;
+    logic [67:0]        reserved;
+    logic               single;
+    logic [11:0]        count;
+    logic [50:0]        square_sum;
+    logic signed [35:0] deviation_sum;
+    logic [23:0]        first_envelope;
     logic signed [31:0] filtered_power;
     logic signed [31:0] filtered_difference;
   } loop_power_t;

@@ -1,10 +1,10 @@
 // Lock detectors and C/N0 window of the loop engine
 //
-// We low-pass the prompt's narrowband difference and power for the PLL lock test, and sum the
-// prompt envelope and power over a window of regular full updates for the C/N0 estimate, which
-// goes through the logarithm unit at the window end. The squares, the lock product and the
-// window's signal and noise powers are computed on the shared MAC, which this block feeds with
-// operands and whose results it picks up at fixed steps.
+// We low-pass the prompt's narrowband difference and power for the PLL lock test, and keep a
+// window of prompt envelopes for the C/N0 estimate. The window stores its first envelope and
+// the sums of the later ones' deviations from it and of their squares, so the noise term never
+// comes from a difference of two large sums. A full window is evaluated on the MAC and the
+// logarithm unit early in the next full update, and that update opens the next window.
 module mgb_loop_power
   import mgb_pkg::*;
   import mgb_loop_pkg::*;
@@ -21,15 +21,21 @@ module mgb_loop_power
     // Dump, profile and stored state
     input logic                 [EnvelopeWidth-1:0] envelope_i,
     input logic                                     short_i,
+    input logic                                     continuous_i,
     input logic                                     regular_i,
+    input logic                                     one_period_i,
+    input logic                                     aligned_i,
+    input logic                 [IntCountWidth-1:0] int_periods_i,
     input loop_profile_fields_t                     profile_i,
     input loop_power_t                              power_i,
     input logic                                     code_lock_i,
 
     // MAC operands and results
     input  logic signed [  AccumWidth-1:0] mac_result_i,
-    output logic signed [OperandWidth-1:0] average_o,
-    output logic signed [  AccumWidth-1:0] twice_power_o,
+    output logic signed [OperandWidth-1:0] deviation_o,
+    output logic signed [OperandWidth-1:0] mean_deviation_o,
+    output logic signed [OperandWidth-1:0] mean_o,
+    output logic signed [  AccumWidth-1:0] mean_square_o,
     output logic signed [            31:0] filtered_power_o,
     output logic signed [            31:0] filtered_difference_o,
 
@@ -42,31 +48,100 @@ module mgb_loop_power
 );
 
   localparam int unsigned ArgumentWidth = 48;
-  localparam int unsigned SumWidth = 32;
-  localparam int unsigned PowerSumWidth = 40;
-  localparam int unsigned CountWidth = 8;
+  localparam int unsigned ReferenceWidth = 24;
+  localparam int unsigned DeviationSumWidth = 36;
+  localparam int unsigned SquareSumWidth = 51;
+  localparam int unsigned CountWidth = 12;
+  localparam int unsigned WindowShiftWidth = 4;
+  localparam int unsigned LengthOffsets = $size(mgb_loop_tables_pkg::LengthOffset);
 
   typedef logic [7:0] tag_t;
 
-  // Window sums
-  logic restart;
-  logic [SumWidth-1:0] amplitude_sum_q;
-  logic [CountWidth-1:0] count_q;
-  logic window_end_q;
-  logic [PowerSumWidth-1:0] power_sum_q;
-  logic [PowerSumWidth:0] twice_power_q;
+  // Window length, extended by the largest e of 4 or less with 2^e L <= 16 for L periods
+  logic [IntCountWidth-1:0] window_length;
+  logic [WindowShiftWidth-1:0] extension;
+  logic [WindowShiftWidth-1:0] window_shift;
 
-  assign restart = !regular_i;
+  assign window_length = power_i.single ? IntCountWidth'(1) : int_periods_i;
+
+  always_comb begin
+    if (window_length <= IntCountWidth'(1)) begin
+      extension = WindowShiftWidth'(4);
+    end else if (window_length <= IntCountWidth'(2)) begin
+      extension = WindowShiftWidth'(3);
+    end else if (window_length <= IntCountWidth'(4)) begin
+      extension = WindowShiftWidth'(2);
+    end else if (window_length <= IntCountWidth'(8)) begin
+      extension = WindowShiftWidth'(1);
+    end else begin
+      extension = '0;
+    end
+  end
+
+  assign window_shift = WindowShiftWidth'(profile_i.cn0_window) + extension;
+
+  // Offset of a window of one-period integrations for N periods
+  logic [IntCountWidth-1:0] offset_index;
+  logic [11:0] length_offset;
+
+  always_comb begin
+    if (int_periods_i > IntCountWidth'(LengthOffsets)) begin
+      offset_index = IntCountWidth'(LengthOffsets - 1);
+    end else if (int_periods_i == '0) begin
+      offset_index = '0;
+    end else begin
+      offset_index = int_periods_i - IntCountWidth'(1);
+    end
+  end
+  assign length_offset = power_i.single ?
+      mgb_loop_tables_pkg::LengthOffset[offset_index[4:0]] : '0;
+
+  // Evaluation of the stored window, from the sums as read
+  logic full_q;
+  logic signed [OperandWidth-1:0] mean_deviation_q;
+  logic [SquareSumWidth-1:0] mean_square_q;
+  logic signed [OperandWidth-1:0] mean_q;
+
+  always_ff @(posedge clk_i) begin
+    if (run_i && step_i == StepWindowShift) begin
+      full_q <= power_i.count >= (CountWidth'(1) << window_shift);
+      mean_deviation_q <= OperandWidth'(power_i.deviation_sum >>> window_shift);
+      mean_square_q <= power_i.square_sum >> window_shift;
+    end
+    if (run_i && step_i == StepWindowMean) begin
+      mean_q <= OperandWidth'($signed({1'b0, power_i.first_envelope})) + mean_deviation_q;
+    end
+  end
+
+  // This update opens a window after an evaluation, into an empty one or on a change of length
+  logic open;
+  logic open_q;
+  logic countable_q;
+  logic single_q;
+  logic [ReferenceWidth-1:0] first_envelope_q;
+  logic signed [OperandWidth-1:0] deviation_q;
+  logic [CountWidth-1:0] count_q;
+  logic signed [DeviationSumWidth-1:0] deviation_sum_q;
+  logic [SquareSumWidth-1:0] square_sum_q;
+
+  assign open = full_q || power_i.count == '0 || power_i.single != one_period_i;
 
   // The envelope comes straight from the CORDIC's output register
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepWindow) begin
-      amplitude_sum_q <= (restart ? '0 : power_i.amplitude_sum) + SumWidth'(envelope_i);
-      count_q <= (restart ? '0 : power_i.count) + 1'b1;
+      open_q <= open;
+      countable_q <= (regular_i || one_period_i) && aligned_i;
+      single_q <= one_period_i;
+      first_envelope_q <= open ? ReferenceWidth'(envelope_i) : power_i.first_envelope;
+      deviation_q <= open ? '0 :
+          OperandWidth'($signed({1'b0, envelope_i})) - OperandWidth'($signed({1'b0, power_i.first_envelope}));
+      count_q <= (open ? '0 : power_i.count) + CountWidth'(1);
     end
-    if (run_i && step_i == StepAverage) begin
-      window_end_q  <= !short_i && regular_i && count_q == (CountWidth'(1) << profile_i.cn0_window);
-      twice_power_q <= {power_sum_q, 1'b0} >> profile_i.cn0_window;
+    if (run_i && step_i == StepWindowSum) begin
+      deviation_sum_q <= (open_q ? '0 : power_i.deviation_sum) + DeviationSumWidth'(deviation_q);
+    end
+    if (run_i && step_i == StepSquare + MacLatency) begin
+      square_sum_q <= (open_q ? '0 : power_i.square_sum) + SquareSumWidth'(mac_result_i);
     end
   end
 
@@ -85,7 +160,6 @@ module mgb_loop_power
     if (run_i && step_i == StepDifference + MacLatency) begin
       difference_q <= mac_result_i;
       power_change_q <= 33'($signed(power_q[31:0])) - 33'($signed(power_i.filtered_power));
-      power_sum_q <= (restart ? '0 : power_i.power_sum) + PowerSumWidth'(power_q[31:0]);
     end
     if (run_i && step_i == StepLockPower) begin
       filtered_power_q <= power_i.filtered_power + 32'(power_change_q >>> profile_i.lock_shift);
@@ -101,9 +175,11 @@ module mgb_loop_power
     end
   end
 
-  // The mean envelope goes to the MAC's operand register in the step it is formed
-  assign average_o = OperandWidth'(amplitude_sum_q >> profile_i.cn0_window);
-  assign twice_power_o = AccumWidth'(twice_power_q);
+  // Window operands of the MAC
+  assign deviation_o = deviation_q;
+  assign mean_deviation_o = mean_deviation_q;
+  assign mean_o = mean_q;
+  assign mean_square_o = AccumWidth'(mean_square_q);
   assign filtered_power_o = filtered_power_q;
   assign filtered_difference_o = filtered_difference_q;
 
@@ -116,7 +192,7 @@ module mgb_loop_power
     end
   end
 
-  // Signal and noise powers go to the logarithm as they leave the MAC, clamped to one
+  // Noise and signal powers go to the logarithm as they leave the MAC, clamped to one
   logic log_valid;
   logic [ArgumentWidth-1:0] log_value;
   logic log_out_valid;
@@ -124,7 +200,7 @@ module mgb_loop_power
   logic [LevelWidth-1:0] log_level;
   tag_t log_tag;
 
-  assign log_valid = run_i && (step_i == StepLogSignal || step_i == StepLogNoise);
+  assign log_valid = run_i && (step_i == StepLogNoise || step_i == StepLogSignal);
   assign log_value = (mac_result_i <= 0) ? ArgumentWidth'(1) : ArgumentWidth'(mac_result_i);
 
   mgb_loop_log #(
@@ -146,7 +222,7 @@ module mgb_loop_power
   localparam int unsigned CorrectionSteps = $size(mgb_loop_tables_pkg::EnvelopeCorrection);
 
   logic signed [RatioWidth-1:0] offset_q;
-  logic signed [RatioWidth-1:0] signal_level_q;
+  logic signed [RatioWidth-1:0] noise_level_q;
   logic signed [RatioWidth-1:0] ratio_q;
   logic signed [RatioWidth-1:0] ratio_above;
   logic [RatioWidth-1:0] correction_index;
@@ -184,15 +260,15 @@ module mgb_loop_power
   end
 
   always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepAverage) begin
-      offset_q <= RatioWidth'($signed(profile_i.time_offset)) -
-          RatioWidth'(WindowBias[profile_i.cn0_window]);
-    end
-    if (run_i && step_i == StepSignalLevel) begin
-      signal_level_q <= RatioWidth'({1'b0, log_level});
+    if (run_i && step_i == StepWindowShift) begin
+      offset_q <= RatioWidth'($signed(profile_i.time_offset)) + RatioWidth'(length_offset) -
+          RatioWidth'(mgb_loop_tables_pkg::WindowBias[window_shift]);
     end
     if (run_i && step_i == StepNoiseLevel) begin
-      ratio_q <= signal_level_q - RatioWidth'({1'b0, log_level});
+      noise_level_q <= RatioWidth'({1'b0, log_level});
+    end
+    if (run_i && step_i == StepSignalLevel) begin
+      ratio_q <= RatioWidth'({1'b0, log_level}) - noise_level_q;
     end
     if (run_i && step_i == StepCorrection) begin
       cn0_raw_q <= ratio_q - RatioWidth'(correction) + offset_q;
@@ -212,29 +288,38 @@ module mgb_loop_power
   end
 
   assign pll_lock_o = pll_lock_q;
-  assign window_end_o = window_end_q;
+  assign window_end_o = full_q;
   assign cn0_o = cn0_clamped;
   assign code_lock_o = code_lock;
 
   // New state word
   always_comb begin
     power_o = power_i;
-    if (short_i) begin
-      power_o.amplitude_sum = '0;
-      power_o.power_sum = '0;
+    // A discontinuity empties the window, and other updates that do not count leave it as it
+    // was unless it has just been evaluated
+    if (short_i || !continuous_i || (!countable_q && full_q)) begin
+      power_o.first_envelope = '0;
+      power_o.deviation_sum = '0;
+      power_o.square_sum = '0;
       power_o.count = '0;
-    end else begin
+      power_o.single = 1'b0;
+    end else if (countable_q) begin
+      power_o.first_envelope = first_envelope_q;
+      power_o.deviation_sum = deviation_sum_q;
+      power_o.square_sum = square_sum_q;
+      power_o.count = count_q;
+      power_o.single = single_q;
+    end
+    if (!short_i) begin
       power_o.filtered_power = filtered_power_q;
       power_o.filtered_difference = filtered_difference_q;
-      power_o.amplitude_sum = (restart || window_end_q) ? '0 : amplitude_sum_q;
-      power_o.power_sum = (restart || window_end_q) ? '0 : power_sum_q;
-      power_o.count = (restart || window_end_q) ? '0 : count_q;
     end
   end
 
   logic unused;
   assign unused = ^{log_out_valid, log_zero, log_tag, profile_i, power_q[AccumWidth-1:32],
-                    difference_q[AccumWidth-1:32]};
+                    difference_q[AccumWidth-1:32],
+                    offset_index[IntCountWidth-1:5]};
 
 `ifndef SYNTHESIS
   // Assertions
@@ -245,13 +330,16 @@ module mgb_loop_power
                    run_i && step_i == StepNoiseLevel |->
                    log_out_valid && log_tag == 8'(StepLogNoise));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_i && step_i == StepAverage |-> count_q != '0);
+                   run_i && step_i == StepWindowSum |-> count_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepDifference + MacLatency |->
                    power_q >= 0 && power_q < (64'sd1 <<< 31));
-  // The offset is taken once a run, at the average step
+  // The CORDIC gain keeps the prompt envelope below 2^24
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(run_i && step_i == StepAverage) |=> $stable(offset_q));
+                   run_i && step_i == StepWindow |-> envelope_i < (EnvelopeWidth'(1) << ReferenceWidth));
+  // The offset is taken once a run, at the window shift step
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(run_i && step_i == StepWindowShift) |=> $stable(offset_q));
 `endif
 
 endmodule

@@ -361,6 +361,46 @@ package mgb_loop_tables_pkg;
       12'd6,
       12'd6
   };
+
+  // C/N0 window bias, 1/256 dB, by log2 of the window in updates
+  localparam logic [11:0] WindowBias[12] = '{
+      12'd0,
+      12'd2183,
+      12'd730,
+      12'd315,
+      12'd148,
+      12'd72,
+      12'd35,
+      12'd17,
+      12'd9,
+      12'd4,
+      12'd2,
+      12'd1
+  };
+
+  // C/N0 offset of a window of one-period integrations, 1/256 dB, by N - 1
+  localparam logic [11:0] LengthOffset[20] = '{
+      12'd0,
+      12'd771,
+      12'd1221,
+      12'd1541,
+      12'd1789,
+      12'd1992,
+      12'd2163,
+      12'd2312,
+      12'd2443,
+      12'd2560,
+      12'd2666,
+      12'd2763,
+      12'd2852,
+      12'd2934,
+      12'd3011,
+      12'd3083,
+      12'd3150,
+      12'd3213,
+      12'd3274,
+      12'd3331
+  };
   // verilator lint_on UNUSEDPARAM
 
 endpackage
