@@ -439,19 +439,22 @@ README's known issues.
        from noise-sized values and a constant CORDIC error cancels. The
        accuracy tables are rerun at each length's tap shift.
      - Fixed. ``make cn0-study``: 50 dB-Hz at 20 ms and tap shift 5
-       reads +0.00 dB with a spread of 1.16 dB, and no entry of the
-       table has a bias past 0.04 dB. ``tb_loop`` test ``cn0_windows``
+       reads -0.01 dB with a spread of 1.13 dB, and no entry of the
+       table of ``N``-period windows has a bias past 0.05 dB from
+       35 dB-Hz up. ``tb_loop`` test ``cn0_windows``
        (20 ms, tap shift 5, 50 dB-Hz, bound on the mean of 5 windows).
    * - P3
      - 30 dB-Hz at 1 ms: bias -3.3 dB and spread 10.3 dB per window of
        32, which the document states as not bounded.
      - high
      - The window is tied to the integration length: ``2^(w + e)``
-       updates, ``e`` the largest value of 4 or less with
-       ``2^e L <= 16`` (512 updates at 1 ms for ``w = 5``).
-     - Fixed. ``make cn0-study``: 30 dB-Hz at 1 ms reads -0.07 dB with
-       a spread of 0.97 dB, and every entry from 30 to 50 dB-Hz and 1
-       to 20 ms has a stated bias and spread. ``tb_loop`` test
+       updates, ``e`` the largest value of 3 or less with
+       ``2^e L <= 8`` (256 updates at 1 ms for ``w = 5``). Longer
+       windows would keep a 100 ms outage from clearing code lock.
+     - Fixed. ``make cn0-study``: 30 dB-Hz at 1 ms reads -0.18 dB with
+       a spread of 1.94 dB (4 of 2,000 windows read 0, as the
+       specification states), and every entry from 30 to 50 dB-Hz and
+       1 to 20 ms has a stated bias and spread. ``tb_loop`` test
        ``cn0_windows`` (1 ms, 30 dB-Hz) and ``make loop-model``.
    * - P4
      - The example tracking profile's code-lock threshold of 30 dB-Hz
@@ -459,10 +462,10 @@ README's known issues.
        windows.
      - medium
      - Threshold of 32 dB-Hz or more, or windows of 128.
-     - Fixed by the longer windows of P3. ``make cn0-study
-       CN0_ARGS=--floor``: with 1 ms, 2 of 2,000 noise-only windows reach
-       30 dB-Hz and none 32 dB-Hz, and from 2 ms on none reaches
-       30 dB-Hz. The example keeps 30 dB-Hz.
+     - Fixed. The example's threshold is 32 dB-Hz, and with the longer
+       windows of P3 ``make cn0-study CN0_ARGS=--floor`` finds no
+       noise-only window of 2,000 at 32 dB-Hz with 1 ms (8 reach
+       30 dB-Hz), and none at 30 dB-Hz from 2 ms on.
    * - P5
      - In one-period search dumps with tap shift 5, the lock test's
        power terms fall to a few LSB, so lock reduces to a sign test and
@@ -514,7 +517,7 @@ README's known issues.
        and other continuous updates leave the window as it is.
        ``tb_loop`` test ``cn0_windows`` (4 ms, sync threshold 15, first
        estimate from the search) and the model self-test. The first
-       estimate still needs one window of search (512 ms for
+       estimate still needs one window of search (256 ms for
        ``w = 5``) or sync plus one window.
    * - P11
      - One invalid dump every 5 ms clears the FLL window each time, so

@@ -607,14 +607,14 @@ later draw with the same seed does not repeat an earlier one. The table
 test that must catch it, and ``make mutants`` first runs every named test on the unchanged design and
 stops if one fails, so that a broken test never counts as a kill, and then
 runs the rows on copies of the tree. The tracking path holds 20 of the 30 rows, the loop engine five
-(rows 23, 25 and 33 to 35, all killed by ``tb_loop``; rows 21, 22 and 24
+(rows 23, 25 and 34 to 36, all killed by ``tb_loop``; rows 21, 22 and 24
 left when the C/N0 change removed their lines, and 33 to 35 were drawn in
-their place; rows 33 and 34 survived ``tb_loop`` at first, because the
-offset register of row 33 is reloaded with the same profile value and the
-extra CORDIC issues of row 34 are never read, and they are now caught by
-two assertions of the loop schedule, that the C/N0 offset changes only
-after the average step and that only the four vectoring steps issue to
-the CORDIC) and the acquisition engine five
+their place; row 33 left when the C/N0 window was rewritten on deviations
+and its line was gone, and row 36 was drawn in its place from
+``mgb_loop_power.sv``; row 34 survived ``tb_loop`` at first, because the
+extra CORDIC issues are never read, and it is now caught by an assertion
+of the loop schedule that only the four vectoring steps issue to the
+CORDIC) and the acquisition engine five
 (rows 27 and 29 to 32). Row 5 left the table when the find-first-set
 function moved into the package and its line was gone, and row 26 was
 drawn for the correlator in its place. Row 26, the reset value of a flop

@@ -46,10 +46,10 @@ const double kDopplers[8] = {-3500.0, 2700.0, -1900.0, 1600.0, -2400.0, 3200.0, 
 // bias and spread of one window at a cn0_window of 5, the specification's tables for
 // windows of full integrations (by N) and of the edge search's one-period integrations
 // (by the N of the profile, 2 ms on)
-const double kBias[6][5] = {{-0.07, 0.02, 0.01, -0.00, 0.01}, {-0.04, -0.00, 0.00, 0.02, 0.00}, {-0.01, 0.02, -0.04, 0.01, -0.02}, {0.03, 0.01, -0.02, 0.00, 0.01}, {0.00, -0.02, 0.01, 0.02, -0.02}, {-0.03, 0.02, 0.01, -0.00, 0.00}};
-const double kSpread[6][5] = {{0.97, 0.40, 0.30, 0.28, 0.28}, {0.72, 0.46, 0.42, 0.40, 0.39}, {0.76, 0.61, 0.56, 0.57, 0.54}, {0.98, 0.83, 0.80, 0.79, 0.78}, {1.25, 1.16, 1.13, 1.12, 1.15}, {1.24, 1.11, 1.10, 1.10, 1.16}};
-const double kSearchBias[6][5] = {{-0.07, -0.01, 0.01, 0.01, 0.01}, {-0.07, 0.02, 0.01, 0.01, 0.01}, {-0.04, 0.01, 0.01, 0.02, 0.01}, {0.02, 0.03, 0.02, 0.00, 0.02}, {0.15, 0.05, 0.02, 0.01, 0.03}, {0.38, 0.12, 0.07, 0.04, 0.04}};
-const double kSearchSpread[6][5] = {{0.96, 0.40, 0.31, 0.28, 0.28}, {0.97, 0.39, 0.30, 0.29, 0.28}, {0.93, 0.40, 0.31, 0.28, 0.28}, {0.98, 0.41, 0.30, 0.28, 0.28}, {0.94, 0.41, 0.32, 0.28, 0.28}, {0.87, 0.40, 0.31, 0.27, 0.27}};
+const double kBias[6][5] = {{-0.18, 0.01, 0.02, -0.01, 0.01}, {-0.04, 0.01, -0.01, 0.02, 0.02}, {-0.05, 0.03, 0.02, 0.01, -0.01}, {-0.02, 0.03, -0.02, -0.01, 0.02}, {0.01, 0.03, -0.02, -0.01, 0.02}, {0.01, 0.01, 0.02, 0.00, -0.01}};
+const double kSpread[6][5] = {{1.94, 0.58, 0.44, 0.41, 0.39}, {1.05, 0.64, 0.59, 0.57, 0.54}, {1.05, 0.85, 0.82, 0.79, 0.78}, {1.43, 1.19, 1.12, 1.12, 1.14}, {1.26, 1.19, 1.12, 1.13, 1.11}, {1.21, 1.15, 1.12, 1.14, 1.13}};
+const double kSearchBias[6][5] = {{-0.16, -0.01, 0.02, 0.02, 0.00}, {-0.21, 0.01, -0.00, -0.00, 0.02}, {-0.14, -0.03, -0.01, -0.02, 0.01}, {-0.10, 0.03, 0.01, 0.00, 0.01}, {0.07, 0.04, 0.01, 0.02, 0.02}, {0.29, 0.13, 0.07, 0.02, 0.03}};
+const double kSearchSpread[6][5] = {{2.01, 0.57, 0.44, 0.40, 0.40}, {2.25, 0.57, 0.43, 0.41, 0.38}, {1.79, 0.57, 0.43, 0.40, 0.39}, {2.04, 0.58, 0.44, 0.40, 0.38}, {1.34, 0.57, 0.44, 0.40, 0.39}, {1.62, 0.56, 0.44, 0.40, 0.38}};
 
 struct Truth {
   double code_phase, chips, carrier_phase, doppler, code_rate;
@@ -72,14 +72,10 @@ uint32_t gain_field(double value) {
   return 1023;
 }
 
-int window_bias(int w) {
-  const int table[8] = {0, 2183, 730, 315, 148, 72, 35, 17};
-  return table[w & 7];
-}
-
 // a loop design as the top-level tests write it into a profile
 struct Design {
   int periods = 1;
+  int window = kWindow;
   double pll = 15.0, fll = 0.0, dll = 1.0;
   bool third = false, dll_second = false, pull = false;
 };
@@ -110,7 +106,8 @@ void profile(const Design &d, uint32_t w[8]) {
   while (as < 63 && ratio * std::ldexp(1.0, 16 + as + 1) + 0.5 < 16777216.0) ++as;
   const uint32_t am = uint32_t(std::floor(ratio * std::ldexp(1.0, 16 + as) + 0.5));
   const int t_offset = int(-10.0 * std::log10(t) * 256.0 + 0.5);
-  const int floor_db = int(std::ceil(1.24 - 10.0 * std::log10(t) - window_bias(kWindow) / 256.0));
+  const int floor_db =
+      int(std::ceil(1.24 - 10.0 * std::log10(t) - mgb::window_bias(d.window + mgb::window_extension(d.periods)) / 256.0));
   for (int k = 0; k < 8; ++k) w[k] = 0;
   w[0] = gain_field(k2 * carrier) << 16 | gain_field(k1 * carrier);
   // the FLL shift must reach the window; at this rate the gain is lowered until it does
@@ -119,7 +116,7 @@ void profile(const Design &d, uint32_t w[8]) {
   w[1] = fll << 16 | gain_field(k3 * carrier);
   w[2] = gain_field(c2 * code) << 16 | gain_field(c1 * code);
   w[3] = uint32_t(as) << 24 | am;
-  w[4] = 38u << 18 | 4u << 15 | uint32_t(kWindow) << 12 | 8u << 8 | 20u << 3;
+  w[4] = 38u << 18 | 4u << 15 | uint32_t(d.window) << 12 | 8u << 8 | 20u << 3;
   // the pull-in setting: whole-cycle angle, gate, window of 8 pairs
   if (d.pull) w[4] |= 1u << 24 | 1u << 25 | 3u << 26;
   w[5] = 3u << 24 | uint32_t(floor_db + 5) << 16 | (uint32_t(t_offset) & 0xffff);
@@ -455,7 +452,9 @@ int run_recovery(unsigned seed) {
   model.set_option(mgb::kOptLoopEngine, 1);
   model.set_option(mgb::kOptLoopStaleEvent, 0);
   model.set_signal(0, ca_signal());
+  // windows of 32 updates, so that a window can lie within the 100 ms outage
   Design d;
+  d.window = 2;
   uint32_t words[8];
   profile(d, words);
   model.set_profile(0, words);
@@ -783,7 +782,10 @@ int main(int argc, char **argv) {
       const bool search = e.search[j];
       const double bias = search ? kSearchBias[row][k] : kBias[row][k];
       const double sigma = search ? kSearchSpread[row][k] : kSpread[row][k];
-      outside += std::fabs(e.estimates[j] - prompt - bias) > 4.0 * sigma;
+      // the specification's single-window range, wider below at 30 dB-Hz
+      const double below = k == 0 ? 6.5 : 4.5;
+      const double error = e.estimates[j] - prompt - bias;
+      outside += error < -below * sigma || error > 5.0 * sigma;
       variance += sigma * sigma;
       searched += search;
     }

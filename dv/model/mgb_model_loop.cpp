@@ -127,10 +127,10 @@ int length_offset(int n) {
   return offset;
 }
 
-// the largest e of 4 or less with 2^e L <= 16
+// the largest e of 3 or less with 2^e L <= 8
 int window_extension(int length) {
-  int e = 4;
-  while (e > 0 && (length << e) > 16) --e;
+  int e = 3;
+  while (e > 0 && (length << e) > 8) --e;
   return e;
 }
 
@@ -500,9 +500,9 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
       s.single = length == 1;
     } else {
       const int64_t deviation = mp - int64_t(s.first_envelope);
-      s.deviation_sum = wrap_signed(s.deviation_sum + deviation, 36);
-      s.square_sum = uint64_t(mac(deviation, deviation, int64_t(s.square_sum), 8)) & ((uint64_t(1) << 51) - 1);
-      s.count = (s.count + 1) & 0xfff;
+      s.deviation_sum = wrap_signed(s.deviation_sum + deviation, 35);
+      s.square_sum = uint64_t(mac(deviation, deviation, int64_t(s.square_sum), 8)) & ((uint64_t(1) << 50) - 1);
+      s.count = (s.count + 1) & 0x7ff;
     }
 
     // bit synchronization histogram

@@ -46,9 +46,9 @@ LogResult log_level(uint64_t v);
 int log_table(int k);
 
 // C/N0 estimate constants: the window bias B[v] in 1/256 dB from its digamma formula for
-// windows of 2^v updates (v to 11), the offset 2560 log10(N) of a window of one-period
+// windows of 2^v updates (v to 10), the offset 2560 log10(N) of a window of one-period
 // integrations (N to 20) and the extra log2 of the window for integrations of L periods
-constexpr int kWindowShifts = 12;
+constexpr int kWindowShifts = 11;
 constexpr int kLengthOffsets = 20;
 double digamma(double x);
 int window_bias(int v);

@@ -745,7 +745,7 @@ void test_log() {
 
 // profile words of the specification's tracking example, with optional FLL and third order
 void example_profile(uint32_t words[8], bool fll, bool third) {
-  const uint32_t base[8] = {0x2EA0160D, 0, 0x00001E75, 0x12AA392F, 0x009A58A0, 0x031E1E00, 0, 0};
+  const uint32_t base[8] = {0x2EA0160D, 0, 0x00001E75, 0x12AA392F, 0x009A58A0, 0x03201E00, 0, 0};
   for (int k = 0; k < 8; ++k) words[k] = base[k];
   if (fll) words[1] |= 0x160C0000u;
   if (third) words[1] |= 0x0000160Du;  // K3 with the mantissa and shift of K1
@@ -1105,21 +1105,20 @@ void test_realign() {
 // error of many windows of Gaussian prompts, noise alone, and the windows of the edge search
 void test_cn0() {
   std::printf("C/N0 estimate on the prompt envelope\n");
-  const int table[12] = {0, 2183, 730, 315, 148, 72, 35, 17, 9, 4, 2, 1};
+  const int table[11] = {0, 2183, 730, 315, 148, 72, 35, 17, 9, 4, 2};
   bool same = true;
-  for (int v = 0; v < 12; ++v) same = same && window_bias(v) == table[v];
+  for (int v = 0; v < 11; ++v) same = same && window_bias(v) == table[v];
   check(same, "window bias B[v]");
   check(length_offset(1) == 0 && length_offset(2) == 771 && length_offset(10) == 2560 && length_offset(20) == 3331,
         "offset 2560 log10(N) of a window of one-period integrations");
-  check(window_extension(1) == 4 && window_extension(2) == 3 && window_extension(3) == 2 &&
-            window_extension(4) == 2 && window_extension(5) == 1 && window_extension(8) == 1 &&
-            window_extension(9) == 0 && window_extension(20) == 0,
-        "window extension, the largest e of 4 or less with 2^e L <= 16");
+  check(window_extension(1) == 3 && window_extension(2) == 2 && window_extension(3) == 1 &&
+            window_extension(4) == 1 && window_extension(5) == 0 && window_extension(20) == 0,
+        "window extension, the largest e of 3 or less with 2^e L <= 8");
 
-  // the example profile: 1 ms, cn0_window 5, so windows of 512 updates
+  // the example profile: 1 ms, cn0_window 5, so windows of 256 updates
   uint32_t words[8];
   example_profile(words, false, false);
-  const int updates = 512;
+  const int updates = 256;
   std::mt19937 rng(45);
   std::normal_distribution<double> normal(0.0, 1.0);
   bool formula_ok = true;
@@ -1144,7 +1143,7 @@ void test_cn0() {
       const int64_t q = std::llround(sign * amplitude * std::sin(2 * M_PI * phase) + noise * normal(rng));
       const int64_t taps[6] = {i / 2, q / 2, i, q, i / 2, q / 2};
       b.dump(taps);
-      // the window of the first 512 is evaluated at the update after it
+      // the window of the first 256 is evaluated at the update after it
       closed += b.loop.trace().window_closed;
       if (k < updates) {
         envelope += std::hypot(double(i), double(q)) / updates;
@@ -1152,7 +1151,7 @@ void test_cn0() {
       }
     }
     const double exact = 10.0 * std::log10((2.0 * envelope * envelope - power) / (2.0 * (power - envelope * envelope))) +
-                         30.0 - table[9] / 256.0;
+                         30.0 - table[8] / 256.0;
     const double got = b.loop.state(3).cn0 / 256.0;
     const double e = std::fabs(got - exact);
     worst = std::max(worst, e);
@@ -1165,7 +1164,7 @@ void test_cn0() {
   const double mean_error = sum_error / windows;
   std::printf("  worst difference from the formula %.4f dB, mean error of %d windows at 45 dB-Hz %+.3f dB\n",
               worst, windows, mean_error);
-  check(formula_ok, "one window of 512 updates within 0.08 dB of the formula, closed at the update after it");
+  check(formula_ok, "one window of 256 updates within 0.08 dB of the formula, closed at the update after it");
   // the specification gives -0.01 dB and 0.41 dB for one window; 100 windows average to 0.04 dB
   check(std::fabs(mean_error + 0.01) < 0.15, "mean error of 100 windows at 45 dB-Hz");
 
@@ -1191,12 +1190,12 @@ void test_cn0() {
     }
     const int cn0 = b.loop.state(3).cn0;
     zero += cn0 == 0;
-    high += cn0 >= 30 * 256;
+    high += cn0 >= 32 * 256;
   }
-  std::printf("  noise alone at 1 ms: %d of 100 windows read 0, %d reach 30 dB-Hz\n", zero, high);
-  check(zero >= 30 && zero <= 70 && high == 0, "noise alone: about half the windows at 0, none at 30 dB-Hz");
+  std::printf("  noise alone at 1 ms: %d of 100 windows read 0, %d reach 32 dB-Hz\n", zero, high);
+  check(zero >= 30 && zero <= 70 && high == 0, "noise alone: about half the windows at 0, none at 32 dB-Hz");
 
-  // a discontinuity empties the window, so 512 more updates are needed
+  // a discontinuity empties the window, so 256 more updates are needed
   {
     LoopBench b;
     b.loop.set_profile(0, words);
@@ -1209,13 +1208,13 @@ void test_cn0() {
       b.dump(taps);
       closed += b.loop.trace().window_closed;
     }
-    check(closed == 0, "no window closes within 513 dumps of a discontinuity");
+    check(closed == 0, "no window closes within 257 dumps of a discontinuity");
     b.dump(taps);
-    check(b.loop.trace().window_closed, "the window is evaluated at the update after its 512th");
+    check(b.loop.trace().window_closed, "the window is evaluated at the update after its 256th");
   }
 
   // 4-period integrations with bits on: none counts before bit sync, and the edge search's
-  // one-period integrations fill windows of 512 with the offset 10 log10(4)
+  // one-period integrations fill windows of 256 with the offset 10 log10(4)
   {
     uint32_t four[8];
     example_profile(four, false, false);

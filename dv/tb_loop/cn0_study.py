@@ -44,9 +44,9 @@ def cordic_magnitude(i, q):
 
 
 def window_shift(window, length):
-    """log2 of the window in updates: the profile's, plus the largest e of 4 or less with 2^e L <= 16."""
-    extension = 4
-    while extension > 0 and length << extension > 16:
+    """log2 of the window in updates: the profile's, plus the largest e of 3 or less with 2^e L <= 8."""
+    extension = 3
+    while extension > 0 and length << extension > 8:
         extension -= 1
     return window + extension
 
@@ -111,7 +111,8 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     zeros = 0
-    low = high = 0.0
+    low = {True: 0.0, False: 0.0}
+    high = {True: 0.0, False: 0.0}
     print(f"cn0_window {args.window}, {args.trials} trials, noise {args.sigma:g} per 1 ms, "
           f"phase {args.phase:g} deg rms, amplitude {args.amplitude:g} rms, "
           f"{'one-period integrations of the edge search' if args.search else 'full integrations'}")
@@ -135,12 +136,15 @@ def main():
             row += f"  {error.mean():+6.2f} {error.std():5.2f}  "
             if cn0 > 0:
                 zeros += int(np.sum(estimate == 0))
-                low = min(low, float(np.min(error - error.mean()) / error.std()))
-                high = max(high, float(np.max(error - error.mean()) / error.std()))
+                read = error[estimate > 0] - error.mean()
+                weak = cn0 < 32.5
+                low[weak] = min(low[weak], float(np.min(read) / error.std()))
+                high[weak] = max(high[weak], float(np.max(read) / error.std()))
             if cn0 < 0:
                 row += f"({np.mean(estimate >= 30.0):5.3f} {np.mean(estimate >= 32.0):5.3f})   "
         print(row, flush=True)
-    print(f"with a signal: {zeros} windows at 0, windows from {low:+.2f} to {high:+.2f} spreads about their bias")
+    print(f"with a signal: {zeros} windows at 0; the others lie from {low[True]:+.2f} to {high[True]:+.2f} spreads "
+          f"about their bias at 30 dB-Hz, from {low[False]:+.2f} to {high[False]:+.2f} from 35 dB-Hz up")
 
 
 if __name__ == "__main__":

@@ -95,7 +95,7 @@
       g.cn0_window = 5;
       g.lock_shift = 4;
       g.lock_fraction = 38;
-      g.cn0_threshold = 30;
+      g.cn0_threshold = 32;
       g.cn0_hysteresis = 3;
       return g;
     endfunction

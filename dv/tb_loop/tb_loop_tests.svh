@@ -474,10 +474,10 @@
 
     // C/N0 at 45 and 38 dB-Hz while the carrier phase wanders by a sawtooth of 12 degrees peak
     // that steps once per integration and repeats every six, as the three-level carrier table
-    // gives near zero Doppler. At 1 ms a window holds 512 updates and is evaluated at the update
-    // after it. The mean of 8 windows must lie within the specification's 0.3 dB plus three
-    // standard errors of the mean (0.4 dB spread at these levels, so 0.73 dB in all) of the
-    // signal's C/N0, and no window may be off by more than five spreads (2 dB).
+    // gives near zero Doppler. At 1 ms a window holds 256 updates and is evaluated at the update
+    // after it. The mean of 12 windows must lie within the specification's 0.3 dB plus three
+    // standard errors of the mean (0.58 dB spread at these levels at most, so 0.8 dB in all) of
+    // the signal's C/N0, and no window may be off by more than five spreads (2.9 dB).
     task automatic test_cn0_phase();
       int channels[$] = '{20, 21};
       real truth[2] = '{45.0, 38.0};
@@ -497,11 +497,11 @@
         worst[k] = 0.0;
       end
       windows = 0;
-      for (int n = 0; n <= 513 + 512 * 8; n++) begin
+      for (int n = 0; n <= 257 + 256 * 12; n++) begin
         foreach (channels[k]) closed_step(channels[k]);
-        // the first update is not continuous, so windows are evaluated at 513 + 512 k; the
+        // the first update is not continuous, so windows are evaluated at 257 + 256 k; the
         // first one is left out while the loops settle
-        if (n >= 513 + 512 && (n - 513) % 512 == 0) begin
+        if (n >= 257 + 256 && (n - 257) % 256 == 0) begin
           windows++;
           foreach (channels[k]) begin
             read_status(channels[k], status);
@@ -515,11 +515,11 @@
       foreach (channels[k]) begin
         $display("  channel %0d at %0.1f dB-Hz: mean C/N0 %f dB-Hz over %0d windows, worst error %f dB",
                  channels[k], truth[k], sum[k] / windows, windows, worst[k]);
-        if (abs_real(sum[k] / windows - truth[k]) > 0.73) begin
+        if (abs_real(sum[k] / windows - truth[k]) > 0.8) begin
           fail($sformatf("channel %0d: mean C/N0 %f dB-Hz, the signal has %0.1f", channels[k],
                          sum[k] / windows, truth[k]));
         end
-        if (worst[k] > 2.0) fail($sformatf("channel %0d: a window off by %f dB", channels[k],
+        if (worst[k] > 2.9) fail($sformatf("channel %0d: a window off by %f dB", channels[k],
                                            worst[k]));
       end
     endtask
@@ -621,7 +621,7 @@
     endtask
 
     // C/N0 windows on bit-aligned integrations. At 50 dB-Hz with N = 20 and tap shift 5 the
-    // noise is 1/4000 of the envelope's square, and at 30 dB-Hz with N = 1 a window of 512
+    // noise is 1/4000 of the envelope's square, and at 30 dB-Hz with N = 1 a window of 256
     // updates must still hold a bounded estimate. With N = 4 and a sync threshold of 15 the
     // edge search outlasts a window, so the first estimates come from its one-period
     // integrations, and no window may hold 4-period integrations that straddle a bit edge.
@@ -629,9 +629,9 @@
     // the full-integration windows within 0.3 dB (0.6 dB at 30 dB-Hz) plus three standard
     // errors of the mean.
     task automatic test_cn0_windows();
-      cn0_window_run(56, 20, 5, 8, 50.0, 5, 0.00, 1.16, 0.04, 0.27, 1'b0);
-      cn0_window_run(57, 1, 0, 8, 30.0, 5, -0.07, 0.97, -0.07, 0.97, 1'b0);
-      cn0_window_run(58, 4, 2, 15, 45.0, 3, 0.01, 0.57, 0.02, 0.28, 1'b1);
+      cn0_window_run(56, 20, 5, 8, 50.0, 5, -0.01, 1.13, 0.03, 0.38, 1'b0);
+      cn0_window_run(57, 1, 0, 8, 30.0, 5, -0.18, 1.94, -0.18, 1.94, 1'b0);
+      cn0_window_run(58, 4, 2, 15, 45.0, 3, 0.01, 0.79, -0.02, 0.40, 1'b1);
     endtask
 
     task automatic cn0_window_run(int c, int n, int tap_shift, int threshold, real cn0, int windows,

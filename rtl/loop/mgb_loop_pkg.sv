@@ -153,11 +153,11 @@ package mgb_loop_pkg;
 
   // Word 2: lock filters and C/N0 window
   typedef struct packed {
-    logic [67:0]        reserved;
+    logic [70:0]        reserved;
     logic               single;
-    logic [11:0]        count;
-    logic [50:0]        square_sum;
-    logic signed [35:0] deviation_sum;
+    logic [10:0]        count;
+    logic [49:0]        square_sum;
+    logic signed [34:0] deviation_sum;
     logic [23:0]        first_envelope;
     logic signed [31:0] filtered_power;
     logic signed [31:0] filtered_difference;

@@ -49,15 +49,15 @@ module mgb_loop_power
 
   localparam int unsigned ArgumentWidth = 48;
   localparam int unsigned ReferenceWidth = 24;
-  localparam int unsigned DeviationSumWidth = 36;
-  localparam int unsigned SquareSumWidth = 51;
-  localparam int unsigned CountWidth = 12;
+  localparam int unsigned DeviationSumWidth = 35;
+  localparam int unsigned SquareSumWidth = 50;
+  localparam int unsigned CountWidth = 11;
   localparam int unsigned WindowShiftWidth = 4;
   localparam int unsigned LengthOffsets = $size(mgb_loop_tables_pkg::LengthOffset);
 
   typedef logic [7:0] tag_t;
 
-  // Window length, extended by the largest e of 4 or less with 2^e L <= 16 for L periods
+  // Window length, extended by the largest e of 3 or less with 2^e L <= 8 for L periods
   logic [IntCountWidth-1:0] window_length;
   logic [WindowShiftWidth-1:0] extension;
   logic [WindowShiftWidth-1:0] window_shift;
@@ -66,12 +66,10 @@ module mgb_loop_power
 
   always_comb begin
     if (window_length <= IntCountWidth'(1)) begin
-      extension = WindowShiftWidth'(4);
-    end else if (window_length <= IntCountWidth'(2)) begin
       extension = WindowShiftWidth'(3);
-    end else if (window_length <= IntCountWidth'(4)) begin
+    end else if (window_length <= IntCountWidth'(2)) begin
       extension = WindowShiftWidth'(2);
-    end else if (window_length <= IntCountWidth'(8)) begin
+    end else if (window_length <= IntCountWidth'(4)) begin
       extension = WindowShiftWidth'(1);
     end else begin
       extension = '0;

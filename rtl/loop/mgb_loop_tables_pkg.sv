@@ -363,7 +363,7 @@ package mgb_loop_tables_pkg;
   };
 
   // C/N0 window bias, 1/256 dB, by log2 of the window in updates
-  localparam logic [11:0] WindowBias[12] = '{
+  localparam logic [11:0] WindowBias[11] = '{
       12'd0,
       12'd2183,
       12'd730,
@@ -374,8 +374,7 @@ package mgb_loop_tables_pkg;
       12'd17,
       12'd9,
       12'd4,
-      12'd2,
-      12'd1
+      12'd2
   };
 
   // C/N0 offset of a window of one-period integrations, 1/256 dB, by N - 1

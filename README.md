@@ -200,18 +200,17 @@ in `doc/test_plan.rst`.
   This is the final figure after the attempts that the acquisition
   document describes. `make acq` detects 96 of 100.
 - Faults found by the review of the pull-in, C/N0 and ranking changes
-  (design review P1 to P18) are not fixed yet. The main ones: a
+  (design review P1 to P18), apart from the C/N0 ones P2, P3, P4 and P10,
+  are not fixed yet. The main ones: a
   third-order channel with long integrations on a Doppler ramp can lose
   lock when the bit-edge search starts, because the acceleration state is
   not rescaled (P1), and an aborted search leaves a 20-period channel off
-  the bit grid, where it does not relock. The C/N0 estimate can read 2 to
-  6 dB high at 50 dB-Hz with 20 ms integrations (P2). At 30 dB-Hz and 1 ms
-  one window of 32 updates has a bias of -3.3 dB and a spread of 10.3 dB
-  (P3), and below about 32 dB-Hz the search keeps aborting, so from 4 ms
-  up no C/N0 window closes (P6). The window takes no search dumps, so
-  C/N0 stays 0 from a commit until bit sync plus a whole window (P10). The
-  loop-engine document's issue schedule names a MAC result one cycle
-  before it leaves the MAC (P9).
+  the bit grid, where it does not relock. Below about 32 dB-Hz the search
+  keeps aborting (P6), and since a C/N0 window takes integrations of `N`
+  periods only after bit sync, such a channel gets a C/N0 estimate only
+  from the search's own one-period windows. The loop-engine document's
+  issue schedule names a MAC result one cycle before it leaves the MAC
+  (P9).
 - `cn0_short` fails, kept in the suite and listed in
   `dv/tb_top/known_failures.txt`: the mean C/N0 error is -1.44 dB over 9
   windows at 45 dB-Hz with 4 ms integrations and +0.90 dB over 39 windows
