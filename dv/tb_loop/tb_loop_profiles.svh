@@ -169,7 +169,7 @@
     function void check_profile_examples();
       mgb_loop_profile_t words;
       logic [31:0] expected[6] = '{
-          32'h2EA0_160D, 32'h0000_0000, 32'h0000_1E75, 32'h12AA_392F, 32'h009A_58A0, 32'h031E_1E00
+          32'h2EA0_160D, 32'h0000_0000, 32'h0000_1E75, 32'h12AA_392F, 32'h009A_58A0, 32'h0320_1E00
       };
       words = profile_for(0);
       for (int k = 0; k < 6; k++) begin

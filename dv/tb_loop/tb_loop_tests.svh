@@ -627,16 +627,17 @@
     // integrations, and no window may hold 4-period integrations that straddle a bit edge.
     // Every window must lie within four spreads of the specification's bias, and the mean of
     // the full-integration windows within 0.3 dB (0.6 dB at 30 dB-Hz) plus three standard
-    // errors of the mean.
+    // errors of the mean. At 50 dB-Hz the spread of 8 windows must also be 0.3 to 2.5 times the
+    // specification's, because a noise term that collapses gives the same reading every time.
     task automatic test_cn0_windows();
-      cn0_window_run(56, 20, 5, 8, 50.0, 5, -0.01, 1.13, 0.03, 0.38, 1'b0);
-      cn0_window_run(57, 1, 0, 8, 30.0, 5, -0.18, 1.94, -0.18, 1.94, 1'b0);
-      cn0_window_run(58, 4, 2, 15, 45.0, 3, 0.01, 0.79, -0.02, 0.40, 1'b1);
+      cn0_window_run(56, 20, 5, 8, 50.0, 8, -0.01, 1.13, 0.03, 0.38, 1'b0, 1'b1);
+      cn0_window_run(57, 1, 0, 8, 30.0, 5, -0.18, 1.94, -0.18, 1.94, 1'b0, 1'b0);
+      cn0_window_run(58, 4, 2, 15, 45.0, 3, 0.01, 0.79, -0.02, 0.40, 1'b1, 1'b0);
     endtask
 
     task automatic cn0_window_run(int c, int n, int tap_shift, int threshold, real cn0, int windows,
                                   real bias, real spread, real search_bias, real search_spread,
-                                  bit search_first);
+                                  bit search_first, bit check_spread);
       loop_setting_t g;
       int channels[$];
       logic [63:0] status;
@@ -644,8 +645,10 @@
       int full;
       int searched;
       real sum;
+      real square;
       real error;
       real limit;
+      real sample_spread;
       channels.push_back(c);
       g = tracking_setting();
       g.t = 0.001 * n;
@@ -664,6 +667,7 @@
       full = 0;
       searched = 0;
       sum = 0.0;
+      square = 0.0;
       for (int k = 0; k < 4000 && full < windows; k++) begin
         closed_period_step(c);
         push(meas_item(c));
@@ -684,6 +688,7 @@
           end
           full++;
           sum += error;
+          square += error * error;
           if (abs_real(error - bias) > 4.0 * spread) begin
             fail($sformatf("N = %0d at %0.1f dB-Hz: window off by %f dB", n, cn0, error));
           end
@@ -694,6 +699,14 @@
                n, tap_shift, cn0, searched, full > 0 ? sum / full : 0.0, full, limit);
       if (full < windows) fail($sformatf("N = %0d: %0d C/N0 windows, expected %0d", n, full, windows));
       else if (abs_real(sum / full) > limit) fail($sformatf("N = %0d at %0.1f dB-Hz: mean C/N0 error %f dB", n, cn0, sum / full));
+      if (check_spread && full > 1) begin
+        sample_spread = $sqrt((square - sum * sum / full) / (full - 1));
+        $display("  N = %0d at %0.1f dB-Hz: spread of the windows %f dB", n, cn0, sample_spread);
+        if (sample_spread < 0.3 * spread || sample_spread > 2.5 * spread) begin
+          fail($sformatf("N = %0d at %0.1f dB-Hz: spread of the windows %f dB, the specification gives %f",
+                         n, cn0, sample_spread, spread));
+        end
+      end
     endtask
 
     // one closed-loop dump of a plant in period mode
