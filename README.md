@@ -214,9 +214,27 @@ in `doc/test_plan.rst`.
 - `cn0_short` fails, kept in the suite and listed in
   `dv/tb_top/known_failures.txt`: the mean C/N0 error is -1.44 dB over 9
   windows at 45 dB-Hz with 4 ms integrations and +0.90 dB over 39 windows
-  at 50 dB-Hz with 1 ms, past the specified bias bound. The top-level
-  sweeps `make cn0-sweep` and `make pull-in-sweep` were not run. On the
-  model (`make loop-model SEED=22`) 50 of 60 C/N0 cases meet the bound.
+  at 50 dB-Hz with 1 ms, past the specified bias bound. These figures
+  are from the estimator before its window rework; the test still holds
+  the old tables and window lengths and needs the new ones from the
+  loop-engine document. The top-level sweeps `make cn0-sweep` and
+  `make pull-in-sweep` were not run. On the model
+  (`make loop-model SEED=22`) 56 of 60 C/N0 cases meet the bound, the
+  worst bias being -1.58 dB at 30 dB-Hz (limit 2.28 dB) and +0.90 dB from
+  35 dB-Hz up (limit 1.37 dB). The other four close no window because
+  their channels never reach bit sync: 2 ms static at 30 dB-Hz, where the
+  PLL lock flag flickers and every switch to the search's one-period
+  integrations drops it again, and 20 ms dynamic at 30, 35 and 45 dB-Hz,
+  where the phase error drifts to a quarter cycle and the PLL lock flag
+  stays clear.
+- The C/N0 window now grows with short integrations (256 updates at
+  1 ms for `cn0_window = 5`), and the code lock flag changes only when a
+  window is evaluated. `lock_recovery` keeps `cn0_window = 5` for its
+  100 ms outage, so its code lock clears only after the signal is back
+  (the model's mirror, `make loop-model`, shows it 29 ms late) and the
+  test is expected to fail until its profile uses `cn0_window = 2`, which
+  gives the 32-update window it was written for. The top-level tests were
+  not run on the reworked estimator.
 - `make jitter` ran end to end only on the loop engine before its C/N0,
   realignment and FLL changes. On the current engine the jitter figures
   come from the reference model and from the short CI test `jitter_short`
