@@ -231,7 +231,8 @@ in `doc/test_plan.rst`.
   1 ms for `cn0_window = 5`), and the code lock flag changes only when a
   window is evaluated. `lock_recovery` keeps `cn0_window = 5` for its
   100 ms outage, so its code lock clears only after the signal is back
-  (the model's mirror, `make loop-model`, shows it 29 ms late) and the
+  (the model's mirror of the test showed it 29 ms late with
+  `cn0_window = 5`; `make loop-model` now runs it with 2) and the
   test is expected to fail until its profile uses `cn0_window = 2`, which
   gives the 32-update window it was written for. The top-level tests were
   not run on the reworked estimator.
