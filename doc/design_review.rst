@@ -447,10 +447,11 @@ README's known issues.
      - 30 dB-Hz at 1 ms: bias -3.3 dB and spread 10.3 dB per window of
        32, which the document states as not bounded.
      - high
-     - The window is tied to the integration length: ``2^(w + e)``
-       updates, ``e`` the largest value of 3 or less with
-       ``2^e L <= 8`` (256 updates at 1 ms for ``w = 5``). Longer
-       windows would keep a 100 ms outage from clearing code lock.
+     - The window is tied to the integration length when the profile's
+       new bit ``cn0_extend`` is set: ``2^(w + e)`` updates, ``e`` the
+       largest value of 3 or less with ``2^e L <= 8`` (256 updates at
+       1 ms for ``w = 5``). Profiles without it keep ``2^w``, so that a
+       window still fits in a 100 ms outage there.
      - Fixed. ``make cn0-study``: 30 dB-Hz at 1 ms reads -0.18 dB with
        a spread of 1.94 dB (4 of 2,000 windows read 0, as the
        specification states), and every entry from 30 to 50 dB-Hz and
@@ -462,8 +463,9 @@ README's known issues.
        windows.
      - medium
      - Threshold of 32 dB-Hz or more, or windows of 128.
-     - Fixed. The example's threshold is 32 dB-Hz, and with the longer
-       windows of P3 ``make cn0-study CN0_ARGS=--floor`` finds no
+     - Fixed. The example sets ``cn0_extend`` and a threshold of
+       32 dB-Hz, and with the longer windows of P3 ``make cn0-study
+       CN0_ARGS=--floor`` finds no
        noise-only window of 2,000 at 32 dB-Hz with 1 ms (8 reach
        30 dB-Hz), and none at 30 dB-Hz from 2 ms on.
    * - P5

@@ -356,8 +356,10 @@ its length ``L`` is 1 or ``N``, and it is aligned in that sense. Then:
 * a dump that is not continuous, and the short path, empty the window.
 
 **Window length.** The window holds ``W = 2^v`` updates, with
-``v = w + e``, ``w`` being the profile's ``cn0_window`` (0 to 7) and ``e``
-the largest value of 3 or less with ``2^e L <= 8``. For ``w = 5``:
+``v = w + e``, ``w`` being the profile's ``cn0_window`` (0 to 7). When the
+profile's ``cn0_extend`` is set, ``e`` is the largest value of 3 or less
+with ``2^e L <= 8``, and otherwise 0. For ``w = 5`` with ``cn0_extend``
+set:
 
 ============  ====  ====  ====  ====  ====  ====
 ``L`` (ms)    1     2     4     5     10    20
@@ -369,9 +371,9 @@ span (ms)     256   256   256   160   320   640
 So short integrations get enough updates for a bounded estimate at
 30 dB-Hz. The code lock flag changes only at an evaluation, so it can drop
 within an outage only when a window fits in the outage. A profile that
-must see an outage of 100 ms at 1 ms uses ``w = 2`` (windows of 32 updates)
-and accepts the wider spread of such windows, which the tables below do
-not cover.
+must see an outage of 100 ms at 1 ms leaves ``cn0_extend`` clear (windows
+of 32 updates for ``w = 5``) and accepts the wider spread of such windows,
+which the tables below do not cover.
 
 **Window sums.** The window keeps its first envelope ``R`` (24 bits), the
 sum of the deviations ``DEV = MP - R`` of the later updates ``DS`` (35
@@ -433,7 +435,8 @@ B     0     2183  730   315   148   72    35    17    9     4     2
 ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
 **Accuracy.** The error of one window's estimate, from ``make
-cn0-study`` (2,000 windows for each entry, ``cn0_window = 5``, prompts
+cn0-study`` (2,000 windows for each entry, ``cn0_window = 5`` with
+``cn0_extend`` set, prompts
 with the specified arithmetic including the CORDIC, bit-aligned
 integrations, each length at its tap shift of 0, 1, 2, 3, 4 and 5, and no
 phase error), as bias and standard deviation in dB. For windows of
@@ -482,8 +485,8 @@ does count as noise, so a test states the wander its prompt has.
 correlator's losses: the three-level carrier table, the sample
 quantization and the code offset of the prompt), the mean of ``K``
 windows is within 0.3 dB (0.6 dB at 30 dB-Hz) plus three times the
-spread of the tables over ``sqrt(K)``, for every entry of both tables and
-``cn0_window = 5``. A single window lies within its bias in the table less
+spread of the tables over ``sqrt(K)``, for every entry of both tables,
+``cn0_window = 5`` and ``cn0_extend`` set. A single window lies within its bias in the table less
 4.5 times its spread and plus five times it from 35 dB-Hz up, and less 6.5
 times and plus five times at 30 dB-Hz, where about 0.2% of the windows of
 one-period integrations read 0 as well. The first estimate of a channel
@@ -714,6 +717,7 @@ Word  Bits    Field            Meaning
 4     24      fll_wide         FLL angle over the whole cycle (pull-in)
 4     25      fll_gate         FLL only while the PLL lock flag is clear
 4     28:26   fll_window       log2 of the FLL window in pairs, 0 to 4
+4     29      cn0_extend       C/N0 window longer for short integrations
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB
@@ -755,7 +759,8 @@ half a chip apart:
 * ``C1 = 4 * 1 * 0.75 = 3.0``, ``V = 1258.3``, ``s = 7``, ``m = 629``,
   field 0x1E75;
 * ratio 1/1540, ``A.s = 18``, ``A.m = 11155759``;
-* no tap shift, bit period 20, ``H = 8``, ``cn0_window = 5`` (512 updates), lock
+* no tap shift, bit period 20, ``H = 8``, ``cn0_window = 5`` with
+  ``cn0_extend`` (256 updates), lock
   shift 4, lock fraction 38 (0.59), ``t_offset = 7680`` (30 dB), a code
   lock threshold of 32 dB-Hz with 3 dB of hysteresis, which no
   noise-only window reaches (see `C/N0 estimate`_).
@@ -767,7 +772,7 @@ Word   Value
 1      0x00000000
 2      0x00001E75
 3      0x12AA392F
-4      0x009A58A0
+4      0x209A58A0
 5      0x03201E00
 =====  ==========
 
@@ -776,7 +781,7 @@ Word   Value
 word 1 becomes 0x160C0000. For pull-in from an acquisition estimate the
 angle is taken over the whole cycle on a window of 8 pairs, and the FLL is
 gated by the PLL lock flag (``fll_wide = 1``, ``fll_gate = 1``,
-``fll_window = 3``), so word 4 becomes 0x0F9A58A0. A 200 Hz error gives
+``fll_window = 3``), so word 4 becomes 0x2F9A58A0. A 200 Hz error gives
 ``eF`` near 0.2 cycle at the end of each window and moves ``VEL`` by
 about 64 Hz each time. Software switches a channel from this profile to
 the tracking one with a commit (see `Pull-in from an acquisition

@@ -76,6 +76,7 @@ uint32_t gain_field(double value) {
 struct Design {
   int periods = 1;
   int window = kWindow;
+  bool extend = false;
   double pll = 15.0, fll = 0.0, dll = 1.0;
   bool third = false, dll_second = false, pull = false;
 };
@@ -107,7 +108,8 @@ void profile(const Design &d, uint32_t w[8]) {
   const uint32_t am = uint32_t(std::floor(ratio * std::ldexp(1.0, 16 + as) + 0.5));
   const int t_offset = int(-10.0 * std::log10(t) * 256.0 + 0.5);
   const int floor_db =
-      int(std::ceil(1.24 - 10.0 * std::log10(t) - mgb::window_bias(d.window + mgb::window_extension(d.periods)) / 256.0));
+      int(std::ceil(1.24 - 10.0 * std::log10(t) -
+                    mgb::window_bias(d.window + (d.extend ? mgb::window_extension(d.periods) : 0)) / 256.0));
   for (int k = 0; k < 8; ++k) w[k] = 0;
   w[0] = gain_field(k2 * carrier) << 16 | gain_field(k1 * carrier);
   // the FLL shift must reach the window; at this rate the gain is lowered until it does
@@ -116,7 +118,7 @@ void profile(const Design &d, uint32_t w[8]) {
   w[1] = fll << 16 | gain_field(k3 * carrier);
   w[2] = gain_field(c2 * code) << 16 | gain_field(c1 * code);
   w[3] = uint32_t(as) << 24 | am;
-  w[4] = 38u << 18 | 4u << 15 | uint32_t(d.window) << 12 | 8u << 8 | 20u << 3;
+  w[4] = uint32_t(d.extend) << 29 | 38u << 18 | 4u << 15 | uint32_t(d.window) << 12 | 8u << 8 | 20u << 3;
   // the pull-in setting: whole-cycle angle, gate, window of 8 pairs
   if (d.pull) w[4] |= 1u << 24 | 1u << 25 | 3u << 26;
   w[5] = 3u << 24 | uint32_t(floor_db + 5) << 16 | (uint32_t(t_offset) & 0xffff);
@@ -129,6 +131,7 @@ Design sweep_design(int periods, bool dynamic) {
   d.pll = periods == 1 ? 15.0 : periods == 2 ? 12.0 : periods <= 5 ? 10.0 : periods == 10 ? 6.0 : 3.0;
   d.dll = periods <= 2 ? 1.0 : 0.5;
   d.third = dynamic;
+  d.extend = true;
   return d;
 }
 
@@ -452,9 +455,7 @@ int run_recovery(unsigned seed) {
   model.set_option(mgb::kOptLoopEngine, 1);
   model.set_option(mgb::kOptLoopStaleEvent, 0);
   model.set_signal(0, ca_signal());
-  // windows of 32 updates, so that a window can lie within the 100 ms outage
   Design d;
-  d.window = 2;
   uint32_t words[8];
   profile(d, words);
   model.set_profile(0, words);

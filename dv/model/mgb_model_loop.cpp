@@ -243,6 +243,7 @@ LoopProfile decode_profile(const uint32_t w[kProfileWords]) {
   p.fll_wide = ((w[4] >> 24) & 1) != 0;
   p.fll_gate = ((w[4] >> 25) & 1) != 0;
   p.fll_window = int((w[4] >> 26) & 7);
+  p.cn0_extend = ((w[4] >> 29) & 1) != 0;
   p.t_offset = int(int16_t(uint16_t(w[5] & 0xffff)));
   p.cn0_threshold = int((w[5] >> 16) & 0xff);
   p.cn0_hysteresis = int((w[5] >> 24) & 15);
@@ -448,7 +449,7 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
     // C/N0 window evaluated at the first full update after it fills
     const int window_length = s.single ? 1 : n_periods;
-    const int shift = p.cn0_window + window_extension(window_length);
+    const int shift = p.cn0_window + (p.cn0_extend ? window_extension(window_length) : 0);
     if (s.count >= (1 << shift)) {
       const int64_t mean_deviation = s.deviation_sum >> shift;
       const int64_t mean_square = int64_t(s.square_sum >> shift);

@@ -137,6 +137,7 @@ struct LoopProfile {
   bool fll_wide = false;
   bool fll_gate = false;
   int fll_window = 0;
+  bool cn0_extend = false;
   int t_offset, cn0_threshold, cn0_hysteresis;
 };
 

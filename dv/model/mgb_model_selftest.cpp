@@ -745,7 +745,7 @@ void test_log() {
 
 // profile words of the specification's tracking example, with optional FLL and third order
 void example_profile(uint32_t words[8], bool fll, bool third) {
-  const uint32_t base[8] = {0x2EA0160D, 0, 0x00001E75, 0x12AA392F, 0x009A58A0, 0x03201E00, 0, 0};
+  const uint32_t base[8] = {0x2EA0160D, 0, 0x00001E75, 0x12AA392F, 0x209A58A0, 0x03201E00, 0, 0};
   for (int k = 0; k < 8; ++k) words[k] = base[k];
   if (fll) words[1] |= 0x160C0000u;
   if (third) words[1] |= 0x0000160Du;  // K3 with the mantissa and shift of K1

@@ -35,6 +35,7 @@
       int  bit_period;
       int  sync_threshold;
       int  cn0_window;
+      bit  cn0_extend;
       int  lock_shift;
       int  lock_fraction;
       int  cn0_threshold;
@@ -74,7 +75,7 @@
       while (as > 8 && ratio * (2.0 ** (16 + as)) >= 16777215.5) as--;
       am = ratio * (2.0 ** (16 + as));
       words.word[3] = {2'd0, 6'(as), 24'($rtoi(am + 0.5))};
-      words.word[4] = {8'd0, 6'(g.lock_fraction), 3'(g.lock_shift), 3'(g.cn0_window),
+      words.word[4] = {2'd0, g.cn0_extend, 5'd0, 6'(g.lock_fraction), 3'(g.lock_shift), 3'(g.cn0_window),
                        4'(g.sync_threshold), 5'(g.bit_period), 3'(g.tap_shift)};
       words.word[5] = {4'd0, 4'(g.cn0_hysteresis), 8'(g.cn0_threshold),
                        16'($rtoi(-10.0 * $log10(g.t) * 256.0 + 0.5))};
@@ -93,6 +94,7 @@
       g.bit_period = 20;
       g.sync_threshold = 8;
       g.cn0_window = 5;
+      g.cn0_extend = 1'b1;
       g.lock_shift = 4;
       g.lock_fraction = 38;
       g.cn0_threshold = 32;
@@ -169,7 +171,7 @@
     function void check_profile_examples();
       mgb_loop_profile_t words;
       logic [31:0] expected[6] = '{
-          32'h2EA0_160D, 32'h0000_0000, 32'h0000_1E75, 32'h12AA_392F, 32'h009A_58A0, 32'h0320_1E00
+          32'h2EA0_160D, 32'h0000_0000, 32'h0000_1E75, 32'h12AA_392F, 32'h209A_58A0, 32'h0320_1E00
       };
       words = profile_for(0);
       for (int k = 0; k < 6; k++) begin

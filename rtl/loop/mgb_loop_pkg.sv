@@ -177,6 +177,7 @@ package mgb_loop_pkg;
 
   // Profile fields
   typedef struct packed {
+    logic        cn0_extend;
     logic [2:0]  fll_window;
     logic        fll_gate;
     logic        fll_wide;
@@ -219,6 +220,7 @@ package mgb_loop_pkg;
     fields.fll_wide = profile.word[4][24];
     fields.fll_gate = profile.word[4][25];
     fields.fll_window = profile.word[4][28:26];
+    fields.cn0_extend = profile.word[4][29];
     fields.time_offset = profile.word[5][15:0];
     fields.cn0_threshold = profile.word[5][23:16];
     fields.cn0_hysteresis = profile.word[5][27:24];

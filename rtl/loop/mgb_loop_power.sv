@@ -57,7 +57,7 @@ module mgb_loop_power
 
   typedef logic [7:0] tag_t;
 
-  // Window length, extended by the largest e of 3 or less with 2^e L <= 8 for L periods
+  // Window length, extended on request by the largest e of 3 or less with 2^e L <= 8 for L periods
   logic [IntCountWidth-1:0] window_length;
   logic [WindowShiftWidth-1:0] extension;
   logic [WindowShiftWidth-1:0] window_shift;
@@ -65,7 +65,9 @@ module mgb_loop_power
   assign window_length = power_i.single ? IntCountWidth'(1) : int_periods_i;
 
   always_comb begin
-    if (window_length <= IntCountWidth'(1)) begin
+    if (!profile_i.cn0_extend) begin
+      extension = '0;
+    end else if (window_length <= IntCountWidth'(1)) begin
       extension = WindowShiftWidth'(3);
     end else if (window_length <= IntCountWidth'(2)) begin
       extension = WindowShiftWidth'(2);

@@ -227,15 +227,14 @@ in `doc/test_plan.rst`.
   integrations drops it again, and 20 ms dynamic at 30, 35 and 45 dB-Hz,
   where the phase error drifts to a quarter cycle and the PLL lock flag
   stays clear.
-- The C/N0 window now grows with short integrations (256 updates at
-  1 ms for `cn0_window = 5`), and the code lock flag changes only when a
-  window is evaluated. `lock_recovery` keeps `cn0_window = 5` for its
-  100 ms outage, so its code lock clears only after the signal is back
-  (the model's mirror of the test showed it 29 ms late with
-  `cn0_window = 5`; `make loop-model` now runs it with 2) and the
-  test is expected to fail until its profile uses `cn0_window = 2`, which
-  gives the 32-update window it was written for. The top-level tests were
-  not run on the reworked estimator.
+- A profile's new bit `cn0_extend` lengthens the C/N0 window for short
+  integrations (256 updates at 1 ms for `cn0_window = 5`), and the
+  specification's bound holds with it set. The worked example sets it, so
+  its word 4 reads 0x209A58A0 (0x2F9A58A0 for pull-in). The top-level
+  check of the worked example still expects the old words, and the
+  top-level C/N0 tests still write profiles without the bit and hold the
+  old tables, so both fail until they follow the loop-engine document.
+  The top-level tests were not run on the reworked estimator.
 - `make jitter` ran end to end only on the loop engine before its C/N0,
   realignment and FLL changes. On the current engine the jitter figures
   come from the reference model and from the short CI test `jitter_short`
