@@ -48,7 +48,7 @@ module mgb_loop_power
 );
 
   localparam int unsigned ArgumentWidth = 48;
-  localparam int unsigned ReferenceWidth = 24;
+  localparam int unsigned FirstEnvelopeWidth = 24;
   localparam int unsigned DeviationSumWidth = 35;
   localparam int unsigned SquareSumWidth = 50;
   localparam int unsigned CountWidth = 11;
@@ -93,14 +93,16 @@ module mgb_loop_power
       offset_index = int_periods_i - IntCountWidth'(1);
     end
   end
-  assign length_offset = power_i.single ?
-      mgb_loop_tables_pkg::LengthOffset[offset_index[4:0]] : '0;
+  assign length_offset = power_i.single ? mgb_loop_tables_pkg::LengthOffset[offset_index[4:0]] : '0;
 
   // Evaluation of the stored window, from the sums as read
+  logic signed [OperandWidth-1:0] first_value;
   logic full_q;
   logic signed [OperandWidth-1:0] mean_deviation_q;
   logic [SquareSumWidth-1:0] mean_square_q;
   logic signed [OperandWidth-1:0] mean_q;
+
+  assign first_value = OperandWidth'($signed({1'b0, power_i.first_envelope}));
 
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepWindowShift) begin
@@ -109,7 +111,7 @@ module mgb_loop_power
       mean_square_q <= power_i.square_sum >> window_shift;
     end
     if (run_i && step_i == StepWindowMean) begin
-      mean_q <= OperandWidth'($signed({1'b0, power_i.first_envelope})) + mean_deviation_q;
+      mean_q <= first_value + mean_deviation_q;
     end
   end
 
@@ -118,13 +120,16 @@ module mgb_loop_power
   logic open_q;
   logic countable_q;
   logic single_q;
-  logic [ReferenceWidth-1:0] first_envelope_q;
+  logic [FirstEnvelopeWidth-1:0] first_envelope_q;
   logic signed [OperandWidth-1:0] deviation_q;
   logic [CountWidth-1:0] count_q;
   logic signed [DeviationSumWidth-1:0] deviation_sum_q;
   logic [SquareSumWidth-1:0] square_sum_q;
 
+  logic signed [OperandWidth-1:0] envelope_value;
+
   assign open = full_q || power_i.count == '0 || power_i.single != one_period_i;
+  assign envelope_value = OperandWidth'($signed({1'b0, envelope_i}));
 
   // The envelope comes straight from the CORDIC's output register
   always_ff @(posedge clk_i) begin
@@ -132,9 +137,8 @@ module mgb_loop_power
       open_q <= open;
       countable_q <= (regular_i || one_period_i) && aligned_i;
       single_q <= one_period_i;
-      first_envelope_q <= open ? ReferenceWidth'(envelope_i) : power_i.first_envelope;
-      deviation_q <= open ? '0 :
-          OperandWidth'($signed({1'b0, envelope_i})) - OperandWidth'($signed({1'b0, power_i.first_envelope}));
+      first_envelope_q <= open ? FirstEnvelopeWidth'(envelope_i) : power_i.first_envelope;
+      deviation_q <= open ? '0 : envelope_value - first_value;
       count_q <= (open ? '0 : power_i.count) + CountWidth'(1);
     end
     if (run_i && step_i == StepWindowSum) begin
@@ -336,7 +340,8 @@ module mgb_loop_power
                    power_q >= 0 && power_q < (64'sd1 <<< 31));
   // The CORDIC gain keeps the prompt envelope below 2^24
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_i && step_i == StepWindow |-> envelope_i < (EnvelopeWidth'(1) << ReferenceWidth));
+                   run_i && step_i == StepWindow |->
+                   envelope_i < (EnvelopeWidth'(1) << FirstEnvelopeWidth));
   // The offset is taken once a run, at the window shift step
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(run_i && step_i == StepWindowShift) |=> $stable(offset_q));
