@@ -441,8 +441,10 @@ README's known issues.
      - Fixed. ``make cn0-study``: 50 dB-Hz at 20 ms and tap shift 5
        reads -0.01 dB with a spread of 1.13 dB, and no entry of the
        table of ``N``-period windows has a bias past 0.05 dB from
-       35 dB-Hz up. ``tb_loop`` test ``cn0_windows``
-       (20 ms, tap shift 5, 50 dB-Hz, bound on the mean of 5 windows).
+       35 dB-Hz up. ``tb_loop`` test ``cn0_windows`` (20 ms, tap
+       shift 5, 50 dB-Hz: the mean and the spread of 8 windows; on the
+       engine before the fix the windows read the same value each time,
+       the noise term having collapsed, and the test fails).
    * - P3
      - 30 dB-Hz at 1 ms: bias -3.3 dB and spread 10.3 dB per window of
        32, which the document states as not bounded.
@@ -465,9 +467,9 @@ README's known issues.
      - Threshold of 32 dB-Hz or more, or windows of 128.
      - Fixed. The example sets ``cn0_extend`` and a threshold of
        32 dB-Hz, and with the longer windows of P3 ``make cn0-study
-       CN0_ARGS=--floor`` finds no
-       noise-only window of 2,000 at 32 dB-Hz with 1 ms (8 reach
-       30 dB-Hz), and none at 30 dB-Hz from 2 ms on.
+       CN0_ARGS=--floor`` finds no noise-only window of 2,000 at
+       32 dB-Hz with 1 ms (8 reach 30 dB-Hz), and none at 30 dB-Hz from
+       2 ms on.
    * - P5
      - In one-period search dumps with tap shift 5, the lock test's
        power terms fall to a few LSB, so lock reduces to a sign test and
