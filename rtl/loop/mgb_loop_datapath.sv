@@ -54,11 +54,15 @@ module mgb_loop_datapath
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
-    return step == target;
+    logic matched;
+    matched = step == target;
+    step_is = matched;
   endfunction
 
   function automatic operand_t gain_operand(input logic signed [AngleWidth-1:0] value);
-    return operand_t'($signed({value, 8'd0}));
+    operand_t operand;
+    operand = operand_t'($signed({value, 8'd0}));
+    gain_operand = operand;
   endfunction
 
   logic active;
@@ -130,7 +134,7 @@ module mgb_loop_datapath
                                                       input logic [ShiftWidth:0] extra);
     logic [ShiftWidth+1:0] total;
     total = (ShiftWidth + 2)'(shift) + (ShiftWidth + 2)'(extra);
-    return (total > (ShiftWidth + 2)'(MaxShift)) ? ShiftWidth'(MaxShift) : ShiftWidth'(total);
+    add_shift = (total > (ShiftWidth + 2)'(MaxShift)) ? ShiftWidth'(MaxShift) : ShiftWidth'(total);
   endfunction
 
   always_ff @(posedge clk_i) begin

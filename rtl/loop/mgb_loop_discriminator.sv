@@ -62,19 +62,24 @@ module mgb_loop_discriminator
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
-    return step == target;
+    logic matched;
+    matched = step == target;
+    step_is = matched;
   endfunction
 
   function automatic prompt_t scale_tap(input logic [31:0] value, input logic [2:0] shift);
     logic signed [31:0] shifted;
     localparam logic signed [31:0] Limit = 32'sd4194303;
+    prompt_t scaled;
     shifted = $signed(value) >>> shift;
     if (shifted > Limit) begin
-      return prompt_t'(Limit);
+      scaled = prompt_t'(Limit);
     end else if (shifted < -Limit) begin
-      return prompt_t'(-Limit);
+      scaled = prompt_t'(-Limit);
+    end else begin
+      scaled = prompt_t'(shifted);
     end
-    return prompt_t'(shifted);
+    scale_tap = scaled;
   endfunction
 
   logic active;

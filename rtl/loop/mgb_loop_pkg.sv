@@ -228,7 +228,7 @@ package mgb_loop_pkg;
     fields.time_offset = profile.word[5][15:0];
     fields.cn0_threshold = profile.word[5][23:16];
     fields.cn0_hysteresis = profile.word[5][27:24];
-    return fields;
+    decode_profile = fields;
   endfunction
 
 endpackage
