@@ -327,14 +327,18 @@ Word  Bits    Field            Meaning
 3     29:24   A.s              carrier-aiding ratio shift, 8 to 63
 4     2:0     tap_shift        right shift of the tap values, 0 to 7
 4     7:3     bit_period       bit period in code periods, 2 to 20, 0 for no
-                               bit synchronization
+                               bit synchronization. A channel whose
+                               ``int_periods`` does not divide it gets no
+                               bit synchronization.
 4     11:8    sync_threshold   histogram count that decides bit sync
 4     14:12   cn0_window       log2 of the C/N0 window in loop updates
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
 4     24      fll_wide         FLL angle over the whole cycle
 4     25      fll_gate         FLL only while the PLL lock flag is clear
-4     28:26   fll_window       log2 of the FLL window in update pairs, 0 to 4
+4     28:26   fll_window       log2 of the FLL window in update pairs, 0, 2, 3
+                               or 4. A write of 1 acts as 2, one of 5 to 7
+                               as 4.
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB

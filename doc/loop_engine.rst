@@ -87,11 +87,24 @@ lengths (at the start and end of a search, and at a realignment) measures
 the advance between their centres, which are not ``N`` periods apart. The
 FLL takes that error as it comes. It is gated off in lock, which is where
 searches and realignments happen, in a profile that sets ``fll_gate``. A measured update adds
-its pair to the window, ``J' = J + 1``. When ``J'`` reaches the window
-``M = 2^fll_window`` the window ends: the angle of ``(DOT, CROSS)`` is
-``eF`` and ``SC``, ``SD`` and ``J`` restart from zero. Otherwise ``eF = 0``
-and ``SC' = CROSS``, ``SD' = DOT``. An update that is not measured, and
-every short path, sets ``eF = 0`` and clears ``SC``, ``SD`` and ``J``.
+its pair to the window, ``J' = J + 1``. When ``J' >= M`` the window
+ends: the angle of ``(DOT, CROSS)`` is ``eF`` and ``SC``, ``SD`` and
+``J`` restart from zero. Otherwise ``eF = 0`` and ``SC' = CROSS``,
+``SD' = DOT``. The test is ``J' >= M`` rather than equality so that a
+window open when software lowers ``fll_window`` ends at its next pair.
+
+Every other dump sets ``eF = 0``. One that is not continuous clears
+``SC``, ``SD`` and ``J``. A short path, and a continuous full update that
+is not measured because its stored prompt is invalid, leave them as they
+are. So an invalid integration drops only the two pairs it belongs to,
+and a window still fills when invalid dumps come regularly (one every
+5 ms, for example), only more slowly.
+
+The window is ``M = 2^w`` pairs with ``w`` taken from the profile's
+``fll_window``: 0, 2, 3 and 4 give ``w`` equal to the field, a write of 1
+gives ``w = 2`` and a write of 5 to 7 gives ``w = 4``. A window of two
+pairs is refused because one bit change between its prompts turns one
+of its two products around and cancels the signal.
 
 For the angle, ``CROSS`` and ``DOT`` are scaled by one common shift. A
 negative value is replaced by its one's complement (``-1 - v``), the two
@@ -105,7 +118,7 @@ integration to the next over the window, in units of 2^-16 cycle.
 The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
 drops out of the FLL term, and it is applied once per window with its
 shift reduced by ``fll_window``, so that the FLL's bandwidth does not
-depend on ``M``. A profile must have ``KF.s`` at least ``fll_window``.
+depend on ``M``. A profile must have ``KF.s`` at least ``w``.
 When it has not, the shift is taken as 0.
 With the profile's ``fll_gate`` bit set, the FLL term is dropped
 (``eF`` is not applied, though it is still reported) when the PLL lock
@@ -155,7 +168,7 @@ VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of i
 FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
 T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
 ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
-VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - fll_window), T1)``           new VEL
+VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - w), T1)``                    new VEL
 F       ``FNEW[47:16]``                                                 new carrier rate
 DF      ``F - FREF`` (33 bits, signed)                                  carrier change
 AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
@@ -293,9 +306,11 @@ Short path
 A short-path dump (invalid or truncated) updates no filter, lock filter,
 lock flag or C/N0 estimate. It:
 
-* clears the stored prompt's valid bit and the FLL window (``SC``,
+* clears the stored prompt's valid bit and keeps the FLL window (``SC``,
   ``SD`` and ``J``), so the next full update is a PLL-only update
-  (``eF = 0``) that stores a fresh FLL reference;
+  (``eF = 0``) that adds no pair and stores a fresh FLL reference;
+* rescales ``ACC`` when its integration is short (see `Gains of short
+  integrations`_), because the next integration is ``N`` periods long;
 * stores the period index and advances or resets the bit position as any
   dump does;
 * restarts the C/N0 window (sums and count to zero);
@@ -451,9 +466,11 @@ Bit synchronization and data bits
 ---------------------------------
 
 Bit synchronization is on when the profile's ``bit_period`` ``Nb`` is 2
-to 20 and ``int_periods`` ``N`` is at most ``Nb``. Otherwise the bit
-fields of the state stay zero. ``N`` must divide ``Nb`` for data bits to
-be reported for every bit.
+to 20 and ``int_periods`` ``N`` divides ``Nb``. Otherwise the bit
+fields of the state stay zero and the channel never searches. A length
+that does not divide the bit (``N = 3`` with ``Nb = 20``, say) cannot
+end every integration on a bit edge, and its sums would span several
+data bits, so such a profile gets no bit synchronization.
 
 We find the bit edge from sign changes of the prompt between one-period
 integrations, the usual histogram method, whatever ``N`` is. A channel
@@ -470,11 +487,17 @@ not continuous gets ``pos' = 0`` and clears the histogram, the sync flag,
 the bit edge and the data-bit fields.
 
 **Search.** A full update searches when bit synchronization is on,
-``N > 1``, the PLL lock flag it computes is set and the sync flag it
-stores is clear (it neither declares sync nor finds the channel in sync). Its command has ``align = 1`` and
-``int_count = 1``, so the channel's next integration is one code period
-long. When the PLL lock flag is clear, or after a short path, the command
-has ``align = 0`` and the channel returns to ``N``-period integrations.
+``N > 1``, the sync flag it stores is clear (it neither declares sync
+nor finds the channel in sync), and either the PLL lock flag it computes
+is set or its own integration is short. Its command has ``align = 1``
+and ``int_count = 1``, so the channel's next integration is one code
+period long. So the search starts at the PLL lock and, once started,
+goes on while the lock flag drops and comes back. The channel stays on
+one-period integrations, where the Costas discriminator's pull-in range
+is widest, rather than going back to ``N``-period integrations that are
+not on the bit grid and can hold a bit change each. A short path, whose
+command has ``has_command = 0``, gives one ``N``-period integration, and
+the search resumes after it if the lock flag is set.
 
 **Histogram.** Twenty 4-bit bins count sign changes of the prompt I
 between consecutive integrations. A continuous full update, with the
@@ -493,7 +516,8 @@ of ``N``, and a sign change counted there can come from an edge up to
 ``H / 2`` is what rejects such a bin.
 
 **Realignment.** The command of the dump that declares sync has
-``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
+``align = 1`` and ``int_count = ((delta - 1) mod N) + 1`` whatever the
+PLL lock flag that the dump computes, where
 ``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
 block the command applies in, the channel's next boundary falls
 ``int_count`` periods later, and every ``N`` periods after that, so a
@@ -519,6 +543,25 @@ this divides the integrator gains by exactly ``N`` (2 and 4) or by
 second-order loop keeps its natural frequency within 12% and its damping
 within 11% of the design.
 
+``ACC`` holds the change of ``VEL`` per update, so it is kept in the
+scale of the integrations it is applied to: as it stands for a short
+integration, it is ``2^s`` times smaller than for an ``N``-period one.
+Every hardware-loop dump rescales the ``ACC`` it stores (the filter's
+``ACC'`` on a full update, the unchanged ``ACC`` on a short path) by
+the change of scale from its own integration to the next one:
+
+* ``ACC' >>> s`` when the dump is not short and the ``E`` it stores is
+  less than ``N`` (the start of a search);
+* ``ACC' << s`` (64 bits, wrapping) when the dump is short and the ``E``
+  it stores is ``N`` (the return to ``N``-period integrations);
+* ``ACC'`` otherwise.
+
+The realignment's integration of ``int_count`` periods is short and
+uses the one-period scale. Without the rescale a third-order loop on a
+Doppler ramp would add the ramp of ``N`` periods at every one-period
+update. At 20 ms and 5 Hz/s that is a 100 Hz/s ramp during the search,
+enough to lose the lock.
+
 **Data bits.** Before sync the bit sum, the bad mark, the data bit, the
 bit-valid flag and the bit count are all zero. Once in sync, every full
 update adds ``iP`` to the 32-bit bit sum, and a short-path dump marks the
@@ -543,7 +586,8 @@ generation       the dump's header generation
 has_command      1 after a full update, 0 after the short path
 carrier_rate     ``F`` (0 when ``has_command = 0``)
 code_rate        ``R`` (0 when ``has_command = 0``)
-align            1 on a search dump and on the dump that declares bit sync, else 0
+align            1 on a search dump and on the dump that declares bit sync (whatever
+                 its PLL lock flag), else 0
 int_count        1 on a search dump, as in `Bit synchronization and data bits`_ on the
                  declaring dump, else 0
 ===============  ==========================================================
@@ -780,10 +824,10 @@ Cycle  CORDIC               MAC                           Other
 24                          ``ACC'``
 25                          ``EN``
 26                          ``Q0``
-27                          ``PS``
+27                          ``T1``
 28                          ``AID1``
-29                          ``PN``
-30                          ``T1``
+29                          ``PS``
+30                          ``PN``
 31                          ``D``                         log of ``PS``
 32                          ``AID2``
 33                                                        log of ``PN``

@@ -255,6 +255,12 @@ int short_gain_shift(int n_periods) {
   return v <= 1 ? 0 : bit_length(uint64_t(v)) - 1;
 }
 
+// log2 of the FLL window from the profile field: 1 acts as 2 and 5 to 7 as 4
+int fll_window_log(int field) { return field == 1 ? 2 : std::min(field, 4); }
+
+// whether N divides Nb, the condition of bit synchronization with N <= Nb <= 20
+bool divides(int n_periods, int bit_period) { return n_periods >= 1 && bit_period % n_periods == 0; }
+
 // a gain field applied to a discriminator, MAC(g.m, e << 8, g.s, c)
 int64_t gain(int m, int s, int e, int64_t c) { return mac(m, int64_t(e) * 256, c, s); }
 
@@ -327,7 +333,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, s.fll_dot, 0), 0);
   const bool measured = s.prompt_valid && continuous;
   const int pairs = s.fll_pairs + 1;
-  const bool fll_end = measured && pairs == (1 << p.fll_window);
+  const int fll_window = fll_window_log(p.fll_window);
+  const bool fll_end = measured && pairs >= (1 << fll_window);
   int ef = 0;
   if (fll_end && !(cross == 0 && dot == 0)) {
     const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
@@ -348,7 +355,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   trace_.me = me;
   trace_.ml = ml;
 
-  const bool bits_on = p.bit_period >= 2 && p.bit_period <= 20 && n_periods <= p.bit_period;
+  const bool bits_on = p.bit_period >= 2 && p.bit_period <= 20 && n_periods <= p.bit_period &&
+                       divides(n_periods, p.bit_period);
   const int old_position = s.position;
 
   // bit position
@@ -373,10 +381,12 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   out.command.channel = channel;
   out.command.generation = int((item.beat[0] >> 24) & 0xff);
 
-  if (short_path || !measured || fll_end) {
+  // an invalid integration drops its pairs and keeps the window
+  if (!continuous || (measured && !short_path && fll_end)) {
     s.fll_cross = 0;
     s.fll_dot = 0;
     s.fll_pairs = 0;
+  } else if (short_path || !measured) {
   } else {
     s.fll_cross = wrap_signed(cross, 50);
     s.fll_dot = wrap_signed(dot, 50);
@@ -415,9 +425,9 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     const int64_t t1 = gain(p.k2m, std::min(63, p.k2s + scale), ep, va);
     const int64_t acc = gain(p.k3m, std::min(63, p.k3s + 2 * scale), ep, s.acc);
     // the FLL is applied once per window, and not at all in PLL lock when gated
-    if (p.kfm != 0 && p.kfs < p.fll_window) warn("profile FLL gain shift below the FLL window");
+    if (p.kfm != 0 && p.kfs < fll_window) warn("profile FLL gain shift below the FLL window");
     const int eg = (p.fll_gate && s.pll_lock) ? 0 : ef;
-    const int64_t vel = gain(p.kfm, std::max(0, p.kfs - p.fll_window), eg, t1);
+    const int64_t vel = gain(p.kfm, std::max(0, p.kfs - fll_window), eg, t1);
     const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
     const int64_t df = int64_t(f) - int64_t(s.fref);
     if (p.as < 8) warn("profile aiding shift below 8");
@@ -498,8 +508,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
       if (delta == 0) delta = p.bit_period;
       out.command.align = true;
       out.command.int_count = ((delta - 1) % n_periods) + 1;
-    } else if (bits_on && n_periods > 1 && s.pll_lock && !sync_before) {
-      // edge search on one-period integrations
+    } else if (bits_on && n_periods > 1 && (s.pll_lock || short_integration) && !sync_before) {
+      // edge search on one-period integrations, kept up once started
       out.command.align = true;
       out.command.int_count = 1;
       trace_.search = true;
@@ -540,6 +550,15 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   s.period_index = pi;
   s.period_valid = true;
   s.next_length = (out.command.has_command && out.command.align) ? out.command.int_count : n_periods;
+
+  // ACC in the scale of the next integration, short or N periods
+  const int acc_shift = short_gain_shift(n_periods);
+  const bool next_short = s.next_length < n_periods;
+  if (short_integration && !next_short) {
+    s.acc = int64_t(uint64_t(s.acc) << acc_shift);
+  } else if (!short_integration && next_short) {
+    s.acc = s.acc >> acc_shift;
+  }
 }
 
 uint64_t Loop::status_of(const LoopState &s) {

@@ -154,13 +154,15 @@
       return make_profile(g);
     endfunction
 
-    // random words keep the aiding shift at 8 or more, the FLL window at 0 to 4 and the FLL gain
-    // shift at the window or more, as the specification requires
+    // random words keep the aiding shift at 8 or more, the FLL window field at 0 to 4 and the FLL
+    // gain shift at the window or more (a field of 1 acts as 2), as the specification requires
     function mgb_loop_profile_t legal_profile(mgb_loop_profile_t words);
+      logic [2:0] window;
       if (words.word[3][29:24] < 6'd8) words.word[3][29:24] = words.word[3][29:24] + 6'd8;
       if (words.word[4][28:26] > 3'd4) words.word[4][28:26] = words.word[4][28:26] - 3'd4;
-      if (words.word[1][31:26] < 6'(words.word[4][28:26])) begin
-        words.word[4][28:26] = words.word[1][28:26];
+      window = (words.word[4][28:26] == 3'd1) ? 3'd2 : words.word[4][28:26];
+      if (words.word[1][31:26] < 6'(window)) begin
+        words.word[4][28:26] = (words.word[1][28:26] == 3'd1) ? 3'd0 : words.word[1][28:26];
       end
       return words;
     endfunction

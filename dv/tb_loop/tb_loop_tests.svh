@@ -545,7 +545,17 @@
       foreach (lengths[k]) realign_run(52 + k, lengths[k], int'(rnd() % 20));
     endtask
 
-    task automatic realign_run(int c, int n, int offset);
+    // Third-order PLL on 20-period integrations and a 5 Hz/s Doppler ramp at 40 dB-Hz: the
+    // edge search must keep the carrier, so the phase error stays small through the one-period
+    // integrations and sync and the bits follow as in the realignment test
+    task automatic test_search_ramp();
+      realign_run(39, 20, int'(rnd() % 20), 1'b1, 5.0, 40.0);
+    endtask
+
+    task automatic realign_run(int c, int n, int offset, bit third = 1'b0, real rate = 0.0,
+                               real cn0 = 45.0);
+      real phase_error, freq_error, code_error;
+      real worst_search;
       loop_setting_t g;
       int channels[$];
       logic [63:0] status;
@@ -562,12 +572,15 @@
       g.t = 0.001 * n;
       g.pll_bn = (n >= 10) ? 100.0 / n : 15.0;
       g.dll_bn = (n >= 10) ? 0.5 : 1.0;
+      g.third_order = third;
       load_profile(3, make_profile(g));
       setup_channels(channels, 1'b1, 1'b0);
       chans[c].profile = 3;
       chans[c].int_periods = n;
-      make_plant(c, -1500.0 + 500.0 * n, 2.0, 0.05, 45.0);
+      make_plant(c, -1500.0 + 500.0 * n, 2.0, 0.05, cn0);
+      if (rate != 0.0) plant_truth(chans[c].plant, -1500.0 + 500.0 * n, rate, 0.0, 0.05);
       plant_periods(chans[c].plant, period_samples, 20, offset);
+      worst_search = 0.0;
       push(init_item(c));
       searches = 0;
       after_sync = 0;
@@ -583,6 +596,12 @@
         drain();
         status = last_status[c];
         if (!synced && last_command[c].align && last_command[c].int_count == 1 && n > 1) searches++;
+        if (searches > 0 && !synced) begin
+          plant_errors(chans[c].plant, phase_error, freq_error, code_error);
+          if (abs_real(fold_costas(phase_error)) > worst_search) begin
+            worst_search = abs_real(fold_costas(phase_error));
+          end
+        end
         if (synced) begin
           after_sync++;
           dumps_since_bit++;
@@ -615,6 +634,11 @@
       end
       if (!synced) fail($sformatf("N = %0d: no bit sync", n));
       if (n > 1 && searches == 0) fail($sformatf("N = %0d: no one-period search", n));
+      if (rate != 0.0) begin
+        $display("  N = %0d, %0.1f Hz/s: worst phase error from the first search dump to sync %f cycles",
+                 n, rate, worst_search);
+        if (worst_search > 0.1) fail($sformatf("N = %0d: carrier lost in the edge search", n));
+      end
       if (bits_seen < 12) fail($sformatf("N = %0d: %0d bits after sync", n, bits_seen));
     endtask
 
@@ -1009,6 +1033,164 @@
       end
     endtask
 
+
+    // ---------------------------------------------------------------- FLL window rules
+
+    // a prompt turning by a fixed advance per integration, 0.1 cycle here
+    function taps_t turning_taps(int k);
+      real angle;
+      angle = 2.0 * 3.14159265358979 * 0.1 * k;
+      return prompt_taps(int'(1_000_000.0 * $cos(angle)), int'(1_000_000.0 * $sin(angle)));
+    endfunction
+
+    function int fll_result(int c);
+      return int'($signed(last_results[c][63:48]));
+    endfunction
+
+    function mgb_loop_profile_t window_profile(int window);
+      mgb_loop_profile_t words;
+      words = pull_in_edge_profile(1'b0, 1'b1);
+      words.word[4][28:26] = 3'(window);
+      return words;
+    endfunction
+
+    // The FLL window keeps its pairs across a short path, so invalid dumps every fifth
+    // integration slow the window down but let it end; a write of 1 gives windows of four
+    // pairs; lowering the window while one is open ends it at the next pair.
+    task automatic test_fll_windows();
+      int channels[$] = '{34, 35, 36};
+      mgb_loop_cmd_t got;
+      int ends;
+      int wrong;
+      load_tuned_profiles();
+      load_profile(4, window_profile(3));
+      load_profile(5, window_profile(1));
+      load_profile(6, window_profile(4));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[34].profile = 4;
+      chans[35].profile = 5;
+      chans[36].profile = 6;
+
+      // one invalid dump in five: three pairs in five dumps, so a window of 8 every 13 or so
+      push(init_item(34));
+      ends = 0;
+      wrong = 0;
+      for (int k = 0; k < 60; k++) begin
+        dump_and_wait(34, (k % 5 == 4) ? 8'h01 : 8'h00, turning_taps(k), got);
+        drain();
+        if (fll_result(34) != 0) begin
+          ends++;
+          if (fll_result(34) < 6454 || fll_result(34) > 6654) wrong++;
+        end
+      end
+      $display("  one invalid dump in five: %0d FLL window ends in 60 dumps, %0d off the advance",
+               ends, wrong);
+      if (ends < 3 || wrong != 0) fail("the FLL window does not end under regular invalid dumps");
+
+      // fll_window = 1: the first window ends at the fourth pair, not the second
+      push(init_item(35));
+      for (int k = 0; k < 9; k++) begin
+        dump_and_wait(35, 8'h00, turning_taps(k), got);
+        drain();
+        if ((fll_result(35) != 0) != (k == 4 || k == 8)) begin
+          fail($sformatf("fll_window 1, dump %0d: FLL result %0d", k, fll_result(35)));
+        end
+      end
+
+      // six pairs of a window of 16, then the window lowered to 4
+      push(init_item(36));
+      for (int k = 0; k < 7; k++) begin
+        dump_and_wait(36, 8'h00, turning_taps(k), got);
+        drain();
+        if (fll_result(36) != 0) fail($sformatf("window of 16, dump %0d: early FLL result", k));
+      end
+      load_profile(6, window_profile(2));
+      dump_and_wait(36, 8'h00, turning_taps(7), got);
+      drain();
+      if (fll_result(36) == 0) fail("the open window did not end at the first pair after lowering");
+      for (int k = 8; k < 12; k++) begin
+        dump_and_wait(36, 8'h00, turning_taps(k), got);
+        drain();
+        if ((fll_result(36) != 0) != (k == 11)) begin
+          fail($sformatf("window of 4, dump %0d: FLL result %0d", k, fll_result(36)));
+        end
+      end
+    endtask
+
+    // ---------------------------------------------------------------- bit profiles
+
+    // sign of the data bit for an integration ending u periods after the first boundary, with
+    // the bit edges at u = edge modulo 20 and alternating bits
+    function int alternating_sign(int u, int bit_edge);
+      int b;
+      b = (u - 1 - bit_edge + 400) / 20;
+      return (b % 2 == 0) ? 1 : -1;
+    endfunction
+
+    // N = 3 does not divide a 20-period bit, so the channel must neither search nor sync. The
+    // dump that declares sync realigns even when the PLL lock flag it computes is clear, and
+    // with N = 4 the bits then complete on the edge.
+    task automatic test_bit_profiles();
+      int channels[$] = '{37, 38};
+      mgb_loop_cmd_t got;
+      logic [63:0] status;
+      int u;
+      int declared_at;
+      int bits;
+      load_tuned_profiles();
+      load_profile(6, bit_profile(20, 2));
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[37].profile = 6;
+      chans[37].int_periods = 3;
+      chans[38].profile = 6;
+      chans[38].int_periods = 4;
+
+      push(init_item(37));
+      for (int k = 0; k < 60; k++) begin
+        dump_and_wait(37, 8'h00, prompt_taps(alternating_sign(3 * k, 10) * 100_000, 0), got);
+        check_align(37, k, got, 1'b0, 0);
+      end
+      read_status(37, status);
+      if (status[18] || status[31:24] != 0 || status[20]) begin
+        fail($sformatf("N = 3 of a 20-period bit: sync %0d bits %0d valid %0d", status[18],
+                       status[31:24], status[20]));
+      end
+
+      // edge at position 10: the sign changes are counted in bin 10 by the dumps ending at
+      // u = 11 and u = 31, and the second declares sync with a prompt that clears the lock
+      push(init_item(38));
+      u = 0;
+      declared_at = -1;
+      bits = 0;
+      for (int k = 0; k < 60; k++) begin
+        if (u == 31) begin
+          dump_and_wait(38, 8'h00, prompt_taps(alternating_sign(u, 10) * 1000, 4_000_000), got);
+        end else begin
+          dump_and_wait(38, 8'h00, prompt_taps(alternating_sign(u, 10) * 100_000, 0), got);
+        end
+        read_status(38, status);
+        if (u == 31) begin
+          declared_at = k;
+          if (!status[18] || status[16]) begin
+            fail($sformatf("dump at u = 31: sync %0d PLL lock %0d, expected sync with lock clear",
+                           status[18], status[16]));
+          end
+          check_align(38, k, got, 1'b1, 3);
+        end else if (u < 31) begin
+          check_align(38, k, got, 1'b1, 1);
+        end else begin
+          check_align(38, k, got, 1'b0, 0);
+          if ((u - 10) % 20 == 0) begin
+            bits++;
+            check_bits(38, $sformatf("at u = %0d", u), status, 10, bits,
+                       alternating_sign(u, 10) < 0, 1'b1);
+          end
+        end
+        u += got.align ? int'(got.int_count) : 4;
+      end
+      if (bits < 3) fail($sformatf("N = 4 after an unlocked declaration: %0d bits", bits));
+    endtask
+
     // ---------------------------------------------------------------- profile writes
 
     bit profile_writer_on = 1'b0;
@@ -1073,7 +1255,7 @@
 
     // ---------------------------------------------------------------- test list
 
-    localparam int NumDirected = 21;
+    localparam int NumDirected = 24;
     localparam int RandomTest = 99;
     string test_names[NumDirected] = '{
         "init_dump",
@@ -1096,7 +1278,10 @@
         "cn0_phase",
         "realign",
         "discontinuity",
-        "pull_in_edge"
+        "pull_in_edge",
+        "fll_windows",
+        "bit_profiles",
+        "search_ramp"
     };
     string only_test = "";
 
@@ -1123,6 +1308,9 @@
         18: test_realign();
         19: test_discontinuity();
         20: test_pull_in_edge();
+        21: test_fll_windows();
+        22: test_bit_profiles();
+        23: test_search_ramp();
         default: test_random(seed_value);
       endcase
     endtask

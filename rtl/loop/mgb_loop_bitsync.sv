@@ -60,8 +60,29 @@ module mgb_loop_bitsync
 
   typedef logic [BinWidth-1:0] bin_t;
 
-  // Position and histogram count
+  // Bit synchronization is on for a bit period of 2 to 20 that N divides. The remainder of the
+  // bit period by N takes five compare and subtract steps, registered ahead of the position step.
+  logic [WideWidth-1:0] period_remainder;
   logic enabled;
+
+  always_comb begin
+    period_remainder = WideWidth'(bit_period_i);
+    for (int k = RemainderSteps - 1; k >= 0; k--) begin
+      if (period_remainder >= (WideWidth'(int_periods_i) << k)) begin
+        period_remainder = period_remainder - (WideWidth'(int_periods_i) << k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_i && step_i == StepBitsOn) begin
+      enabled <= (bit_period_i >= PositionWidth'(2)) && (bit_period_i <= PositionWidth'(Bins)) &&
+          (int_periods_i <= IntCountWidth'(bit_period_i)) && (int_periods_i != '0) &&
+          (period_remainder == '0);
+    end
+  end
+
+  // Position and histogram count
   logic [IntCountWidth:0] position_sum;
   logic [PositionWidth-1:0] next_position;
   logic keep;
@@ -70,8 +91,6 @@ module mgb_loop_bitsync
   bin_t [Bins-1:0] bins_in;
   bin_t [Bins-1:0] bins_inc;
 
-  assign enabled = (bit_period_i >= PositionWidth'(2)) && (bit_period_i <= PositionWidth'(Bins)) &&
-      (int_periods_i <= IntCountWidth'(bit_period_i));
   assign position_sum = (IntCountWidth + 1)'(position_i) + (IntCountWidth + 1)'(advance_i);
   assign search_o = enabled && int_periods_i > IntCountWidth'(1);
   assign keep = enabled && continuous_i;

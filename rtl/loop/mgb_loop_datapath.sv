@@ -152,19 +152,35 @@ module mgb_loop_datapath
   end
 
   // FLL window, and its gain once per window
+  localparam int unsigned FllWindowWidth = 3;
+  localparam logic [FllWindowWidth-1:0] FllWindowLargest = 3'd4;
+
+  logic [FllWindowWidth-1:0] fll_window;
   logic [FllCountWidth-1:0] fll_count_q;
   logic fll_end_q;
   logic [ShiftWidth-1:0] velocity_shift_q;
   logic fll_gated;
 
+  // A window of two pairs cancels on one bit change, so a write of 1 takes four pairs
+  always_comb begin
+    if (profile_i.fll_window == 3'd1) begin
+      fll_window = 3'd2;
+    end else if (profile_i.fll_window > FllWindowLargest) begin
+      fll_window = FllWindowLargest;
+    end else begin
+      fll_window = profile_i.fll_window;
+    end
+  end
+
+  // The window ends on J' >= M, so that lowering the field closes an open window
   always_ff @(posedge clk_i) begin
     if (active && step_is(step_i, StepFllWindow)) begin
       fll_count_q <= measured_q ? track_q.fll_count + 1'b1 : '0;
       fll_end_q <= measured_q &&
-          ((FllCountWidth + 1)'(track_q.fll_count) + 1'b1 ==
-           (FllCountWidth + 1)'(1) << profile_i.fll_window);
-      velocity_shift_q <= (profile_i.fll.shift > ShiftWidth'(profile_i.fll_window)) ?
-          profile_i.fll.shift - ShiftWidth'(profile_i.fll_window) : '0;
+          ((FllCountWidth + 1)'(track_q.fll_count) + 1'b1 >=
+           (FllCountWidth + 1)'(1) << fll_window);
+      velocity_shift_q <= (profile_i.fll.shift > ShiftWidth'(fll_window)) ?
+          profile_i.fll.shift - ShiftWidth'(fll_window) : '0;
     end
   end
 
@@ -609,14 +625,36 @@ module mgb_loop_datapath
       .search_o       (search_enabled)
   );
 
-  // A locked channel searches the bit edge on one-period integrations until sync
+  // A locked channel searches the bit edge on one-period integrations until sync, and keeps
+  // searching through a loss of lock
   logic search;
   logic command_align;
   logic [IntCountWidth-1:0] command_count;
 
-  assign search = search_enabled && pll_lock_q && !bit_sync;
+  assign search = search_enabled && (pll_lock_q || short_length_q) && !bit_sync;
   assign command_align = align || search;
   assign command_count = align ? align_count : search ? IntCountWidth'(1) : '0;
+
+  // ACC in the scale of the next integration, short or N periods, set once the command is known
+  accum_t acceleration_rescaled_q;
+  accum_t acceleration_new;
+  logic next_short;
+
+  assign acceleration_new = short_i ? filter_q.acceleration : acceleration_q;
+  assign next_short = !short_i && command_align &&
+      (IntCountWidth + 1)'(command_count) < (IntCountWidth + 1)'(int_periods_i);
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepRescale)) begin
+      if (short_length_q && !next_short) begin
+        acceleration_rescaled_q <= acceleration_new << length_shift;
+      end else if (!short_length_q && next_short) begin
+        acceleration_rescaled_q <= acceleration_new >>> length_shift;
+      end else begin
+        acceleration_rescaled_q <= acceleration_new;
+      end
+    end
+  end
 
   // New state words
   loop_filter_t filter_next;
@@ -625,9 +663,9 @@ module mgb_loop_datapath
 
   always_comb begin
     filter_next = filter_q;
+    filter_next.acceleration = acceleration_rescaled_q;
     if (!short_i) begin
       filter_next.velocity = velocity_q;
-      filter_next.acceleration = acceleration_q;
       filter_next.code_base = mac_result;
     end
 
@@ -643,17 +681,19 @@ module mgb_loop_datapath
     track_next.bit_bad = bit_bad;
     track_next.bit_count = bit_count;
     track_next.bit_sum = bit_sum;
-    track_next.cross_sum = '0;
-    track_next.dot_sum = '0;
-    track_next.fll_count = '0;
+    // An invalid integration drops its pairs and keeps the FLL window
+    if (!continuous_q || (!short_i && measured_q && fll_end_q)) begin
+      track_next.cross_sum = '0;
+      track_next.dot_sum   = '0;
+      track_next.fll_count = '0;
+    end else if (!short_i && measured_q) begin
+      track_next.cross_sum = FllSumWidth'(fll_cross);
+      track_next.dot_sum   = FllSumWidth'(fll_dot);
+      track_next.fll_count = fll_count_q;
+    end
     if (short_i) begin
       track_next.prompt_valid = 1'b0;
     end else begin
-      if (measured_q && !fll_end_q) begin
-        track_next.cross_sum = FllSumWidth'(fll_cross);
-        track_next.dot_sum   = FllSumWidth'(fll_dot);
-        track_next.fll_count = fll_count_q;
-      end
       track_next.prompt_i = scaled_prompt_i;
       track_next.prompt_q = scaled_prompt_q;
       track_next.prompt_valid = 1'b1;

@@ -70,9 +70,11 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepLockPower = 6'd15;
   localparam logic [StepWidth-1:0] StepLockDifference = 6'd16;
   localparam logic [StepWidth-1:0] StepWindow = 6'd21;
+  localparam logic [StepWidth-1:0] StepRescale = 6'd38;
   localparam logic [StepWidth-1:0] StepAverage = 6'd22;
 
   // Bit synchronization
+  localparam logic [StepWidth-1:0] StepBitsOn = 6'd5;
   localparam logic [StepWidth-1:0] StepPosition = 6'd6;
   localparam logic [StepWidth-1:0] StepDecide = 6'd7;
   localparam logic [StepWidth-1:0] StepBits = 6'd8;
