@@ -3,8 +3,8 @@
 // We follow each channel's bit position from the period index of its dumps, count prompt sign
 // changes per boundary position in a histogram until one position wins, and then sum the
 // prompt over each bit to give data bits. The dump that declares sync also asks the correlator
-// to realign its integration count to the bit edge. Four register stages, at fixed steps of the
-// dump program.
+// to realign its integration count to the bit edge. The register stages sit at fixed steps of
+// the dump program, from the enable (steps 4 and 5) to the realignment count (steps 9 to 11).
 module mgb_loop_bitsync
   import mgb_pkg::*;
   import mgb_loop_pkg::*;
@@ -56,18 +56,31 @@ module mgb_loop_bitsync
 );
 
   localparam int unsigned RemainderSteps = 5;
+  localparam int unsigned FirstSteps = 3;
   localparam int unsigned WideWidth = IntCountWidth + RemainderSteps;
 
   typedef logic [BinWidth-1:0] bin_t;
 
   // Bit synchronization is on for a bit period of 2 to 20 that N divides. The remainder of the
-  // bit period by N takes five compare and subtract steps, registered ahead of the position step.
+  // bit period by N takes five compare and subtract steps over two cycles ahead of the position
+  // step.
+  logic [WideWidth-1:0] period_partial;
+  logic [WideWidth-1:0] period_partial_q;
   logic [WideWidth-1:0] period_remainder;
   logic enabled;
 
   always_comb begin
-    period_remainder = WideWidth'(bit_period_i);
-    for (int k = RemainderSteps - 1; k >= 0; k--) begin
+    period_partial = WideWidth'(bit_period_i);
+    for (int k = RemainderSteps - 1; k >= RemainderSteps - FirstSteps; k--) begin
+      if (period_partial >= (WideWidth'(int_periods_i) << k)) begin
+        period_partial = period_partial - (WideWidth'(int_periods_i) << k);
+      end
+    end
+  end
+
+  always_comb begin
+    period_remainder = period_partial_q;
+    for (int k = RemainderSteps - FirstSteps - 1; k >= 0; k--) begin
       if (period_remainder >= (WideWidth'(int_periods_i) << k)) begin
         period_remainder = period_remainder - (WideWidth'(int_periods_i) << k);
       end
@@ -75,6 +88,9 @@ module mgb_loop_bitsync
   end
 
   always_ff @(posedge clk_i) begin
+    if (run_i && step_i == StepBitsPeriod) begin
+      period_partial_q <= period_partial;
+    end
     if (run_i && step_i == StepBitsOn) begin
       enabled <= (bit_period_i >= PositionWidth'(2)) && (bit_period_i <= PositionWidth'(Bins)) &&
           (int_periods_i <= IntCountWidth'(bit_period_i)) && (int_periods_i != '0) &&
@@ -176,17 +192,23 @@ module mgb_loop_bitsync
     end
   end
 
-  // Data bits
-  logic signed [SumWidth-1:0] base_sum;
-  logic base_bad;
+  // Data bits. Both candidate sums are formed a step ahead, so that the declare decision only
+  // selects one.
+  logic signed [SumWidth-1:0] first_sum_q;
+  logic signed [SumWidth-1:0] next_sum_q;
   logic signed [SumWidth-1:0] bit_sum;
   logic bit_bad;
   logic complete;
 
-  assign base_sum = s2_declare_q ? '0 : sum_i;
-  assign base_bad = s2_declare_q ? 1'b0 : bad_i;
-  assign bit_sum  = short_i ? base_sum : base_sum + SumWidth'(prompt_i);
-  assign bit_bad  = short_i || base_bad;
+  always_ff @(posedge clk_i) begin
+    if (run_i && step_i == StepDecide) begin
+      first_sum_q <= short_i ? '0 : SumWidth'(prompt_i);
+      next_sum_q  <= short_i ? sum_i : sum_i + SumWidth'(prompt_i);
+    end
+  end
+
+  assign bit_sum  = s2_declare_q ? first_sum_q : next_sum_q;
+  assign bit_bad  = short_i || (!s2_declare_q && bad_i);
   assign complete = s2_position_q == s2_edge_q;
 
   always_ff @(posedge clk_i) begin
@@ -222,6 +244,9 @@ module mgb_loop_bitsync
   logic [PositionWidth-1:0] delta;
   logic [PositionWidth-1:0] delta_q;
   logic declare_q;
+  logic [WideWidth-1:0] partial;
+  logic [WideWidth-1:0] partial_q;
+  logic partial_declare_q;
   logic [WideWidth-1:0] remainder;
 
   assign edge_distance = (PositionWidth + 2)'(s2_edge_q) - (PositionWidth + 2)'(s2_position_q);
@@ -243,9 +268,19 @@ module mgb_loop_bitsync
     end
   end
 
+  // (delta - 1) mod N by five compare and subtract steps over two cycles
   always_comb begin
-    remainder = WideWidth'(delta_q) - 1'b1;
-    for (int k = RemainderSteps - 1; k >= 0; k--) begin
+    partial = WideWidth'(delta_q) - 1'b1;
+    for (int k = RemainderSteps - 1; k >= RemainderSteps - FirstSteps; k--) begin
+      if (partial >= (WideWidth'(int_periods_i) << k)) begin
+        partial = partial - (WideWidth'(int_periods_i) << k);
+      end
+    end
+  end
+
+  always_comb begin
+    remainder = partial_q;
+    for (int k = RemainderSteps - FirstSteps - 1; k >= 0; k--) begin
       if (remainder >= (WideWidth'(int_periods_i) << k)) begin
         remainder = remainder - (WideWidth'(int_periods_i) << k);
       end
@@ -254,8 +289,12 @@ module mgb_loop_bitsync
 
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepRealignCount) begin
-      align_o <= declare_q;
-      int_count_o <= declare_q ? IntCountWidth'(remainder) + 1'b1 : '0;
+      partial_q <= partial;
+      partial_declare_q <= declare_q;
+    end
+    if (run_i && step_i == StepRealignFinal) begin
+      align_o <= partial_declare_q;
+      int_count_o <= partial_declare_q ? IntCountWidth'(remainder) + 1'b1 : '0;
     end
   end
 
@@ -264,7 +303,7 @@ module mgb_loop_bitsync
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepBits && s2_sync_q |-> s2_keep_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_i && step_i == StepRealignCount && declare_q |->
+                   run_i && step_i == StepRealignFinal && partial_declare_q |->
                    remainder < WideWidth'(int_periods_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepPosition && keep && position_i < bit_period_i |->

@@ -74,12 +74,14 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepAverage = 6'd22;
 
   // Bit synchronization
+  localparam logic [StepWidth-1:0] StepBitsPeriod = 6'd4;
   localparam logic [StepWidth-1:0] StepBitsOn = 6'd5;
   localparam logic [StepWidth-1:0] StepPosition = 6'd6;
   localparam logic [StepWidth-1:0] StepDecide = 6'd7;
   localparam logic [StepWidth-1:0] StepBits = 6'd8;
   localparam logic [StepWidth-1:0] StepRealign = 6'd9;
   localparam logic [StepWidth-1:0] StepRealignCount = 6'd10;
+  localparam logic [StepWidth-1:0] StepRealignFinal = 6'd11;
 
   // Logarithms, straight from the MAC results
   localparam logic [StepWidth-1:0] StepLogSignal = StepSignal + MacLatency;
