@@ -306,6 +306,8 @@ Short path
 A short-path dump (invalid or truncated) updates no filter, lock filter,
 lock flag or C/N0 estimate. It:
 
+* clears the lock group (``GI``, ``GQ`` and ``GL``);
+
 * clears the stored prompt's valid bit and keeps the FLL window (``SC``,
   ``SD`` and ``J``), so the next full update is a PLL-only update
   (``eF = 0``) that adds no pair and stores a fresh FLL reference;
@@ -321,22 +323,55 @@ lock flag or C/N0 estimate. It:
 Lock detectors
 --------------
 
-**Powers.** A full update forms
+**Powers.** A full update forms the prompt's powers, which the C/N0
+estimate uses,
 
 * ``II = MAC(iP, iP, 16, 0)``
 * ``NBP = MAC(qP, qP, 16, II)`` (about ``(I^2 + Q^2) / 2^16``)
 * ``NBD = MAC(qP, -qP, 16, II)`` (about ``(I^2 - Q^2) / 2^16``)
 
-and filters them with the profile's ``lock_shift`` (0 to 7) as 32-bit
-signed values:
+and the same powers of its lock operands ``(iK, qK)``:
 
-``FP' = FP + ((NBP - FP) >>> lock_shift)`` and
-``FD' = FD + ((NBD - FD) >>> lock_shift)``.
+* ``KI = MAC(iK, iK, 16, 0)`` and ``KQ = MAC(qK, qK, 16, 0)``
+* ``LP = KI + KQ`` and ``LD = KI - KQ``
+
+On an update of ``N`` periods the lock operands are the prompt, so
+``LP = NBP`` and ``LD = NBD``. During the edge search they sum the prompts
+of ``N`` periods (see below). A lock test filters the two powers with the
+profile's ``lock_shift`` (0 to 7) as 32-bit signed values:
+
+``FP' = FP + ((LP - FP) >>> lock_shift)`` and
+``FD' = FD + ((LD - FD) >>> lock_shift)``.
 
 **PLL lock.** ``LK = MAC(lock_fraction, -(FP' >>> 5), 0, (FD' >>> 5) << 6)``,
 and the PLL lock flag is set to ``LK >= 0``. This is
 ``FD' >= (lock_fraction / 64) FP'``, the usual test of the filtered
 ``cos 2 phi`` against a threshold, done by multiplication.
+
+**Lock on short integrations.** A one-period integration has ``1/N`` of
+the amplitude of the ``N``-period one that the profile was set up for. Its
+powers fall to a few LSB at the tap shift of a long integration (5 at
+20 ms), and its signal-to-noise ratio is ``N`` times lower, so at 30 dB-Hz
+and 1 ms the filtered ratio stays under any useful threshold. The lock test
+therefore runs on ``N`` periods during the edge search. The state holds a
+lock group: the sums ``GI`` and ``GQ`` of the prompts of the short
+integrations so far (28 bits signed) and their length ``GL`` in periods.
+A full update whose integration is short (continuous with ``d < N``)
+forms ``GI + iP``, ``GQ + qP`` and ``GL + d``:
+
+* When ``GL + d >= N`` the group is complete. The lock operands are
+  ``iK = clamp(GI + iP)`` and ``qK = clamp(GQ + qP)``, with the clamp to
+  ``-(2^22 - 1)`` and ``2^22 - 1`` of the tap operands, the lock test runs
+  and the group restarts from zero.
+* Otherwise the sums and the length are stored, and the update makes no
+  lock test: ``FP``, ``FD`` and the PLL lock flag keep their values.
+
+Every other full update (not continuous, or of ``N`` periods) runs the
+lock test on its own prompt, ``iK = iP`` and ``qK = qP``, and clears the
+group, and so does a short path and a loop-init. The group sums a bit
+change with the rest (the search does not know the edge yet), exactly as
+the ``N``-period integrations before the search did, so the lock flag
+during the search reads as it did before it.
 
 **Code lock.** The flag follows the C/N0 estimate with hysteresis. At the
 end of each C/N0 window it is set when ``CN0 >= 256 * cn0_threshold`` and
@@ -487,17 +522,25 @@ not continuous gets ``pos' = 0`` and clears the histogram, the sync flag,
 the bit edge and the data-bit fields.
 
 **Search.** A full update searches when bit synchronization is on,
-``N > 1``, the sync flag it stores is clear (it neither declares sync
-nor finds the channel in sync), and either the PLL lock flag it computes
-is set or its own integration is short. Its command has ``align = 1``
-and ``int_count = 1``, so the channel's next integration is one code
-period long. So the search starts at the PLL lock and, once started,
-goes on while the lock flag drops and comes back. The channel stays on
-one-period integrations, where the Costas discriminator's pull-in range
-is widest, rather than going back to ``N``-period integrations that are
-not on the bit grid and can hold a bit change each. A short path, whose
-command has ``has_command = 0``, gives one ``N``-period integration, and
-the search resumes after it if the lock flag is set.
+``N > 1``, the PLL lock flag it computes is set and the sync flag it
+stores is clear (it neither declares sync nor finds the channel in
+sync). Its command has ``align = 1`` and ``int_count = 1``, so the
+channel's next integration is one code period long. When the PLL lock
+flag is clear the search is given up: the command has ``align = 0`` and
+the channel returns to ``N``-period integrations. A short path, whose
+command has ``has_command = 0``, also gives one ``N``-period integration.
+The histogram keeps its counts, and the search resumes at the next
+update whose lock flag is set.
+
+Giving the search up is what lets a channel in trouble recover. On
+one-period updates the Costas discriminator works at ``1/N`` of the
+signal-to-noise ratio, and at 33 dB-Hz and below it can hang near a
+quarter cycle for hundreds of milliseconds, while the ``N``-period loop
+pulls the phase back in. The lock test on ``N``-period groups (see
+`Lock detectors`_) gives the search up only when the carrier is really
+lost, not on the noise of one-period powers. ``ACC`` is rescaled at the
+return to ``N`` periods (see `Gains of short integrations`_), so a
+third-order loop on a Doppler ramp comes back with the ramp it had.
 
 **Histogram.** Twenty 4-bit bins count sign changes of the prompt I
 between consecutive integrations. A continuous full update, with the
@@ -645,6 +688,9 @@ Word  Bits      Field
 2     143:136   ``COUNT``
 
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
+3     107:80    ``GI``, lock group I sum (signed)
+3     135:108   ``GQ``, lock group Q sum (signed)
+3     140:136   ``GL``, lock group length
 ====  ========  =======================================================
 
 A full update stores ``(iP, qP)`` with its valid bit. The state words are
@@ -813,12 +859,16 @@ Cycle  CORDIC               MAC                           Other
 7                           ``CROSS``
 8                           ``DOT``
 9                           ``NBP``
+6                                                         lock group sums
+7                                                         lock operands
 10                          ``NBD``
-13                                                        normalize ``CROSS``, ``DOT``
+13                          ``KI``                        normalize ``CROSS``, ``DOT``
+14                          ``KQ``
 15     frequency ``eF``
-17                          ``LK``
+18                                                        ``LP - FP``, ``LD - FD``
+19                                                        ``FP'``, ``FD'``
 20                                                        ``S``, ``DIF``
-21                                                        reciprocal of ``S``, add ``MP``
+21                          ``LK``                        reciprocal of ``S``, add ``MP``
 22                          ``FNEW``                      ``A``, ``U``
 23                          ``G``
 24                          ``ACC'``

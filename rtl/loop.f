@@ -10,6 +10,7 @@ rtl/loop/mgb_loop_recip.sv
 rtl/loop/mgb_loop_log.sv
 rtl/loop/mgb_loop_bitsync.sv
 rtl/loop/mgb_loop_power.sv
+rtl/loop/mgb_loop_lock.sv
 rtl/loop/mgb_loop_discriminator.sv
 rtl/loop/mgb_loop_datapath.sv
 rtl/loop/mgb_loop.sv

@@ -236,10 +236,13 @@ LoopProfile decode_profile(const uint32_t w[kProfileWords]) {
 
 namespace {
 
-int32_t operand(uint64_t beat_half, int shift) {
-  const int64_t x = int64_t(int32_t(uint32_t(beat_half))) >> shift;
+int32_t clamp_operand(int64_t x) {
   const int64_t limit = (int64_t(1) << 22) - 1;
   return int32_t(x > limit ? limit : x < -limit ? -limit : x);
+}
+
+int32_t operand(uint64_t beat_half, int shift) {
+  return clamp_operand(int64_t(int32_t(uint32_t(beat_half))) >> shift);
 }
 
 int bit_length(uint64_t v) { return v == 0 ? 0 : 64 - __builtin_clzll(v); }
@@ -395,6 +398,9 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
   if (short_path) {
     s.prompt_valid = false;
+    s.lock_i = 0;
+    s.lock_q = 0;
+    s.lock_length = 0;
     s.asum = 0;
     s.psum = 0;
     s.count = 0;
@@ -405,17 +411,51 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     trace_.ef = ef;
     trace_.d = d;
 
-    // lock detectors
+    // prompt powers
     const int64_t ii = mac(ip, ip, 0, 16);
     const int64_t nbp = mac(qp, qp, ii, 16);
-    const int64_t nbd = mac(qp, -int64_t(qp), ii, 16);
-    const int32_t fp = wrap32(int64_t(s.fp) + (int64_t(wrap32(nbp - s.fp)) >> p.lock_shift));
-    const int32_t fd = wrap32(int64_t(s.fd) + (int64_t(wrap32(nbd - s.fd)) >> p.lock_shift));
-    const int64_t lk = mac(p.lock_fraction, -(int64_t(fp) >> 5), (int64_t(fd) >> 5) * 64, 0);
+
+    // lock operands: the prompt, or the sum of a lock group of short integrations
+    int32_t ik = ip;
+    int32_t qk = qp;
+    bool lock_test = true;
+    if (short_integration) {
+      const int32_t gi = s.lock_i + ip;
+      const int32_t gq = s.lock_q + qp;
+      const int gl = s.lock_length + length;
+      if (gl >= n_periods) {
+        ik = clamp_operand(gi);
+        qk = clamp_operand(gq);
+        s.lock_i = 0;
+        s.lock_q = 0;
+        s.lock_length = 0;
+      } else {
+        lock_test = false;
+        s.lock_i = gi;
+        s.lock_q = gq;
+        s.lock_length = gl;
+      }
+    } else {
+      s.lock_i = 0;
+      s.lock_q = 0;
+      s.lock_length = 0;
+    }
+    trace_.lock_test = lock_test;
+
+    // lock detectors, held while a lock group fills
     const bool lock_before = s.pll_lock;
-    s.fp = fp;
-    s.fd = fd;
-    s.pll_lock = lk >= 0;
+    if (lock_test) {
+      const int64_t ki = mac(ik, ik, 0, 16);
+      const int64_t kq = mac(qk, qk, 0, 16);
+      const int64_t lp = ki + kq;
+      const int64_t ld = ki - kq;
+      const int32_t fp = wrap32(int64_t(s.fp) + (int64_t(wrap32(lp - s.fp)) >> p.lock_shift));
+      const int32_t fd = wrap32(int64_t(s.fd) + (int64_t(wrap32(ld - s.fd)) >> p.lock_shift));
+      const int64_t lk = mac(p.lock_fraction, -(int64_t(fp) >> 5), (int64_t(fd) >> 5) * 64, 0);
+      s.fp = fp;
+      s.fd = fd;
+      s.pll_lock = lk >= 0;
+    }
 
     // carrier and code filters
     const int64_t va = int64_t(uint64_t(s.vel) + uint64_t(s.acc));
@@ -508,8 +548,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
       if (delta == 0) delta = p.bit_period;
       out.command.align = true;
       out.command.int_count = ((delta - 1) % n_periods) + 1;
-    } else if (bits_on && n_periods > 1 && (s.pll_lock || short_integration) && !sync_before) {
-      // edge search on one-period integrations, kept up once started
+    } else if (bits_on && n_periods > 1 && s.pll_lock && !sync_before) {
+      // edge search on one-period integrations
       out.command.align = true;
       out.command.int_count = 1;
       trace_.search = true;

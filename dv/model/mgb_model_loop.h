@@ -120,6 +120,9 @@ struct LoopState {
   int64_t fll_cross = 0;  // SC
   int64_t fll_dot = 0;    // SD
   int fll_pairs = 0;      // J
+  int32_t lock_i = 0;     // GI, lock group sums of the short integrations so far
+  int32_t lock_q = 0;     // GQ
+  int lock_length = 0;    // GL, periods in the lock group
 };
 
 // Profile fields as the engine reads them
@@ -145,6 +148,7 @@ struct LoopTrace {
   bool search = false;
   bool full = false;
   bool window_closed = false;
+  bool lock_test = false;
   bool sync_declared = false;
   bool bit_done = false;
 };

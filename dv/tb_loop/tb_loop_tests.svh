@@ -547,15 +547,79 @@
 
     // Third-order PLL on 20-period integrations and a 5 Hz/s Doppler ramp at 40 dB-Hz: the
     // edge search must keep the carrier, so the phase error stays small through the one-period
-    // integrations and sync and the bits follow as in the realignment test
+    // integrations and sync and the bits follow as in the realignment test. In the second run
+    // the carrier phase steps by a quarter cycle 100 search dumps in, which clears the lock and
+    // ends the search: the channel must relock on 20-period integrations and reach sync.
     task automatic test_search_ramp();
       realign_run(39, 20, int'(rnd() % 20), 1'b1, 5.0, 40.0);
+      realign_run(38, 20, int'(rnd() % 20), 1'b1, 5.0, 40.0, 0, 1'b1, 0, -1, 100);
+    endtask
+
+    // The PLL lock flag during the edge search of 20-period integrations: at 40 dB-Hz with tap
+    // shift 5 the one-period powers fall to a few LSB, and at 30 dB-Hz the one-period ratio is
+    // under the threshold. With the test on N-period lock groups the flag must read set after
+    // 95% of the one-period search dumps that end 2 N dumps with the carrier phase error within
+    // 0.05 cycle, so that the last lock group saw a held carrier, and at 30 dB-Hz the search
+    // must not be given up more than twice before sync.
+    task automatic test_search_lock();
+      realign_run(31, 20, int'(rnd() % 20), 1'b0, 0.0, 40.0, 5, 1'b0, 200);
+      realign_run(32, 20, int'(rnd() % 20), 1'b0, 0.0, 30.0, 0, 1'b1, 200, 4);
+      realign_run(33, 20, int'(rnd() % 20), 1'b0, 0.0, 33.0, 0, 1'b1, 200, 4);
+      search_lock_scale(34);
+    endtask
+
+    // Tap shift 5 with 20-period integrations: a one-period prompt is about 120 LSB, so its
+    // powers round to zero and a lock test on them passes anything. A carrier held 35 degrees
+    // off (cos 2 phi = 0.34, under the lock fraction of 0.59) must clear the lock flag during
+    // the search, which then gives way to 20-period integrations.
+    task automatic search_lock_scale(int c);
+      int channels[$];
+      mgb_loop_profile_t words;
+      mgb_loop_cmd_t got;
+      logic [63:0] status;
+      int length;
+      real angle;
+      int searched;
+      channels.push_back(c);
+      words = bit_profile(20, 8);
+      words.word[4][2:0] = 3'd5;
+      words.word[4][23:18] = 6'd38;
+      load_profile(6, words);
+      setup_channels(channels, 1'b1, 1'b0);
+      chans[c].profile = 6;
+      chans[c].int_periods = 20;
+      push(init_item(c));
+      length = 20;
+      searched = 0;
+      for (int k = 0; k < 500; k++) begin
+        angle = (searched < 40) ? 0.0 : 35.0 * 3.14159265358979 / 180.0;
+        dump_and_wait(c, 8'h00, prompt_taps(int'(3845.0 * length * $cos(angle)),
+                                            int'(3845.0 * length * $sin(angle))), got);
+        length = got.align ? int'(got.int_count) : 20;
+        if (got.align) searched++;
+      end
+      read_status(c, status);
+      $display("  tap shift 5, carrier 35 degrees off in the search: %0d search dumps, PLL lock %0d",
+               searched, status[16]);
+      if (searched < 40 || status[16] || got.align) begin
+        fail("tap shift 5: the lock flag passes a carrier 35 degrees off during the search");
+      end
     endtask
 
     task automatic realign_run(int c, int n, int offset, bit third = 1'b0, real rate = 0.0,
-                               real cn0 = 45.0);
+                               real cn0 = 45.0, int tap_shift = 0, bit need_sync = 1'b1,
+                               int lock_dumps = 0, int abort_limit = -1, int dropout_at = -1);
       real phase_error, freq_error, code_error;
       real worst_search;
+      int search_locked;
+      int search_seen;
+      int good_run;
+      int aborts;
+      int restore_at;
+      bit stepped;
+      real start_doppler;
+      longint unsigned start_index;
+      bit one_period;
       loop_setting_t g;
       int channels[$];
       logic [63:0] status;
@@ -573,6 +637,7 @@
       g.pll_bn = (n >= 10) ? 100.0 / n : 15.0;
       g.dll_bn = (n >= 10) ? 0.5 : 1.0;
       g.third_order = third;
+      g.tap_shift = tap_shift;
       load_profile(3, make_profile(g));
       setup_channels(channels, 1'b1, 1'b0);
       chans[c].profile = 3;
@@ -580,7 +645,16 @@
       make_plant(c, -1500.0 + 500.0 * n, 2.0, 0.05, cn0);
       if (rate != 0.0) plant_truth(chans[c].plant, -1500.0 + 500.0 * n, rate, 0.0, 0.05);
       plant_periods(chans[c].plant, period_samples, 20, offset);
+      start_index = chans[c].sample_index;
       worst_search = 0.0;
+      search_locked = 0;
+      search_seen = 0;
+      good_run = 0;
+      aborts = 0;
+      restore_at = -1;
+      stepped = 1'b0;
+      start_doppler = -1500.0 + 500.0 * n;
+      one_period = 1'b0;
       push(init_item(c));
       searches = 0;
       after_sync = 0;
@@ -589,14 +663,39 @@
       dumps_since_bit = 0;
       polarity = -1;
       synced = 1'b0;
-      for (int k = 0; k < 3000 && bits_seen < 12; k++) begin
+      for (int k = 0; k < 3000 && bits_seen < 12 && (need_sync || (!synced && search_seen < lock_dumps));
+           k++) begin
         closed_period_step(c);
         phase = plant_edge_phase(chans[c].plant);
         push(meas_item(c));
         drain();
         status = last_status[c];
         if (!synced && last_command[c].align && last_command[c].int_count == 1 && n > 1) searches++;
-        if (searches > 0 && !synced) begin
+        if (searches > 0 && !synced && search_seen < lock_dumps) begin
+          plant_errors(chans[c].plant, phase_error, freq_error, code_error);
+          good_run = (abs_real(fold_costas(phase_error)) < 0.05) ? good_run + 1 : 0;
+          if (one_period && good_run >= 2 * n) begin
+            search_seen++;
+            if (status[16]) search_locked++;
+          end
+        end
+        if (one_period && !synced && !status[18] && !last_command[c].align) begin
+          aborts++;
+          if (dropout_at >= 0 && restore_at < 0) begin
+            restore_at = k;
+            $display("  N = %0d: search given up at dump %0d after the phase step", n, k);
+          end
+        end
+        if (dropout_at >= 0 && searches == dropout_at && !stepped) begin
+          plant_errors(chans[c].plant, phase_error, freq_error, code_error);
+          plant_truth(chans[c].plant,
+                      start_doppler + rate * real'(chans[c].sample_index - start_index) /
+                      sample_rate, rate,
+                      phase_error + 0.25, code_error);
+          stepped = 1'b1;
+        end
+        one_period = last_command[c].align && last_command[c].int_count == 1;
+        if (searches > 0 && !synced && (dropout_at < 0 || searches < dropout_at)) begin
           plant_errors(chans[c].plant, phase_error, freq_error, code_error);
           if (abs_real(fold_costas(phase_error)) > worst_search) begin
             worst_search = abs_real(fold_costas(phase_error));
@@ -632,6 +731,20 @@
                    n, offset, k + 1, searches);
         end
       end
+      if (lock_dumps > 0) begin
+        $display("  N = %0d, %0.0f dB-Hz, tap shift %0d: PLL lock on %0d of %0d one-period search dumps after 2 N within 0.05 cycle",
+                 n, cn0, tap_shift, search_locked, search_seen);
+        if ((!synced && search_seen < lock_dumps) || search_locked < search_seen * 95 / 100) begin
+          fail($sformatf("N = %0d at %0.0f dB-Hz: lock not held through the edge search", n, cn0));
+        end
+      end
+      if (dropout_at >= 0 && restore_at < 0) fail($sformatf("N = %0d: the phase step did not end the search", n));
+      if (abort_limit >= 0) begin
+        $display("  N = %0d, %0.0f dB-Hz: the search was given up %0d times before sync", n, cn0,
+                 aborts);
+        if (aborts > abort_limit) fail($sformatf("N = %0d at %0.0f dB-Hz: the search restarts", n, cn0));
+      end
+      if (!need_sync) return;
       if (!synced) fail($sformatf("N = %0d: no bit sync", n));
       if (n > 1 && searches == 0) fail($sformatf("N = %0d: no one-period search", n));
       if (rate != 0.0) begin
@@ -1156,34 +1269,35 @@
                        status[31:24], status[20]));
       end
 
-      // edge at position 10: the sign changes are counted in bin 10 by the dumps ending at
-      // u = 11 and u = 31, and the second declares sync with a prompt that clears the lock
+      // edge at position 11: the sign changes are counted in bin 11 by the dumps ending at
+      // u = 12 and u = 32. The second completes a lock group of four one-period integrations and
+      // declares sync, with a prompt that clears the lock.
       push(init_item(38));
       u = 0;
       declared_at = -1;
       bits = 0;
       for (int k = 0; k < 60; k++) begin
-        if (u == 31) begin
-          dump_and_wait(38, 8'h00, prompt_taps(alternating_sign(u, 10) * 1000, 4_000_000), got);
+        if (u == 32) begin
+          dump_and_wait(38, 8'h00, prompt_taps(alternating_sign(u, 11) * 1000, 4_000_000), got);
         end else begin
-          dump_and_wait(38, 8'h00, prompt_taps(alternating_sign(u, 10) * 100_000, 0), got);
+          dump_and_wait(38, 8'h00, prompt_taps(alternating_sign(u, 11) * 100_000, 0), got);
         end
         read_status(38, status);
-        if (u == 31) begin
+        if (u == 32) begin
           declared_at = k;
           if (!status[18] || status[16]) begin
-            fail($sformatf("dump at u = 31: sync %0d PLL lock %0d, expected sync with lock clear",
+            fail($sformatf("dump at u = 32: sync %0d PLL lock %0d, expected sync with lock clear",
                            status[18], status[16]));
           end
           check_align(38, k, got, 1'b1, 3);
-        end else if (u < 31) begin
+        end else if (u < 32) begin
           check_align(38, k, got, 1'b1, 1);
         end else begin
           check_align(38, k, got, 1'b0, 0);
-          if ((u - 10) % 20 == 0) begin
+          if ((u - 11) % 20 == 0) begin
             bits++;
-            check_bits(38, $sformatf("at u = %0d", u), status, 10, bits,
-                       alternating_sign(u, 10) < 0, 1'b1);
+            check_bits(38, $sformatf("at u = %0d", u), status, 11, bits,
+                       alternating_sign(u, 11) < 0, 1'b1);
           end
         end
         u += got.align ? int'(got.int_count) : 4;
@@ -1255,7 +1369,7 @@
 
     // ---------------------------------------------------------------- test list
 
-    localparam int NumDirected = 24;
+    localparam int NumDirected = 25;
     localparam int RandomTest = 99;
     string test_names[NumDirected] = '{
         "init_dump",
@@ -1281,7 +1395,8 @@
         "pull_in_edge",
         "fll_windows",
         "bit_profiles",
-        "search_ramp"
+        "search_ramp",
+        "search_lock"
     };
     string only_test = "";
 
@@ -1311,6 +1426,7 @@
         21: test_fll_windows();
         22: test_bit_profiles();
         23: test_search_ramp();
+        24: test_search_lock();
         default: test_random(seed_value);
       endcase
     endtask

@@ -262,16 +262,51 @@ module mgb_loop_datapath
       .profile_i            (profile_i),
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
+      .filtered_power_i     (filtered_power_q),
+      .filtered_difference_i(filtered_difference_q),
       .mac_result_i         (mac_result),
       .average_o            (average_next),
       .twice_power_o        (twice_power),
-      .filtered_power_o     (filtered_power_q),
-      .filtered_difference_o(filtered_difference_q),
-      .pll_lock_o           (pll_lock_q),
       .window_end_o         (window_end_q),
       .cn0_o                (cn0_q),
       .code_lock_o          (code_lock_q),
       .power_o              (power_o)
+  );
+
+  // PLL lock, on N periods also during the edge search
+  prompt_t lock_operand_i;
+  prompt_t lock_operand_q;
+  logic signed [GroupSumWidth-1:0] group_i;
+  logic signed [GroupSumWidth-1:0] group_q;
+  logic [GroupLengthWidth-1:0] group_length;
+
+  mgb_loop_lock u_lock (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .run_i                (active),
+      .step_i               (step_i),
+      .short_i              (short_i),
+      .short_length_i       (short_length_q),
+      .length_i             (track_q.next_length),
+      .int_periods_i        (int_periods_i),
+      .prompt_i_i           (scaled_prompt_i),
+      .prompt_q_i           (scaled_prompt_q),
+      .group_i_i            (histogram_q.group_i),
+      .group_q_i            (histogram_q.group_q),
+      .group_length_i       (histogram_q.group_length),
+      .filtered_power_i     (power_q.filtered_power),
+      .filtered_difference_i(power_q.filtered_difference),
+      .pll_lock_i           (track_q.pll_lock),
+      .lock_shift_i         (profile_i.lock_shift),
+      .mac_result_i         (mac_result),
+      .operand_i_o          (lock_operand_i),
+      .operand_q_o          (lock_operand_q),
+      .filtered_power_o     (filtered_power_q),
+      .filtered_difference_o(filtered_difference_q),
+      .pll_lock_o           (pll_lock_q),
+      .group_i_o            (group_i),
+      .group_q_o            (group_q),
+      .group_length_o       (group_length)
   );
 
   // The FLL term is dropped in lock when the profile gates it
@@ -314,6 +349,12 @@ module mgb_loop_datapath
         StepDifference: begin
           mac_valid = 1'b1;
           mac_c = power_i_q;
+        end
+        StepLockSquareI: begin
+          mac_valid = 1'b1;
+        end
+        StepLockSquareQ: begin
+          mac_valid = 1'b1;
         end
         StepLock: begin
           mac_valid = 1'b1;
@@ -412,6 +453,16 @@ module mgb_loop_datapath
         StepDifference - 6'd1: begin
           next_a = operand_t'(scaled_prompt_q);
           next_b = -operand_t'(scaled_prompt_q);
+          next_shift = 6'd16;
+        end
+        StepLockSquareI - 6'd1: begin
+          next_a = operand_t'(lock_operand_i);
+          next_b = operand_t'(lock_operand_i);
+          next_shift = 6'd16;
+        end
+        StepLockSquareQ - 6'd1: begin
+          next_a = operand_t'(lock_operand_q);
+          next_b = operand_t'(lock_operand_q);
           next_shift = 6'd16;
         end
         StepLock - 6'd1: begin
@@ -625,13 +676,12 @@ module mgb_loop_datapath
       .search_o       (search_enabled)
   );
 
-  // A locked channel searches the bit edge on one-period integrations until sync, and keeps
-  // searching through a loss of lock
+  // A locked channel searches the bit edge on one-period integrations until sync
   logic search;
   logic command_align;
   logic [IntCountWidth-1:0] command_count;
 
-  assign search = search_enabled && (pll_lock_q || short_length_q) && !bit_sync;
+  assign search = search_enabled && pll_lock_q && !bit_sync;
   assign command_align = align || search;
   assign command_count = align ? align_count : search ? IntCountWidth'(1) : '0;
 
@@ -706,6 +756,9 @@ module mgb_loop_datapath
 
     histogram_next = '0;
     histogram_next.counts = counts;
+    histogram_next.group_i = group_i;
+    histogram_next.group_q = group_q;
+    histogram_next.group_length = group_length;
   end
 
   assign filter_o = filter_next;

@@ -11,6 +11,8 @@ package mgb_loop_pkg;
   localparam int unsigned StateWordWidth = 256;
   localparam int unsigned FllSumWidth = 50;
   localparam int unsigned FllCountWidth = 5;
+  localparam int unsigned GroupSumWidth = 28;
+  localparam int unsigned GroupLengthWidth = 5;
 
   // Unit latencies
   localparam logic [StepWidth-1:0] CordicLatency = 6'd17;
@@ -45,7 +47,9 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepDot = 6'd8;
   localparam logic [StepWidth-1:0] StepPower = 6'd9;
   localparam logic [StepWidth-1:0] StepDifference = 6'd10;
-  localparam logic [StepWidth-1:0] StepLock = 6'd17;
+  localparam logic [StepWidth-1:0] StepLockSquareI = 6'd13;
+  localparam logic [StepWidth-1:0] StepLockSquareQ = 6'd14;
+  localparam logic [StepWidth-1:0] StepLock = 6'd21;
   localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
   localparam logic [StepWidth-1:0] StepEnvelopeGain = 6'd23;
   localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
@@ -67,8 +71,9 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepFllWindow = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityLow = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityHigh = 6'd5;
-  localparam logic [StepWidth-1:0] StepLockPower = 6'd15;
-  localparam logic [StepWidth-1:0] StepLockDifference = 6'd16;
+  localparam logic [StepWidth-1:0] StepLockGroup = 6'd6;
+  localparam logic [StepWidth-1:0] StepLockOperands = 6'd7;
+  localparam logic [StepWidth-1:0] StepLockFilter = 6'd19;
   localparam logic [StepWidth-1:0] StepWindow = 6'd21;
   localparam logic [StepWidth-1:0] StepRescale = 6'd38;
   localparam logic [StepWidth-1:0] StepAverage = 6'd22;
@@ -173,10 +178,13 @@ package mgb_loop_pkg;
     logic signed [31:0] filtered_difference;
   } loop_power_t;
 
-  // Word 3: transition histogram
+  // Word 3: transition histogram and lock group
   typedef struct packed {
-    logic [175:0]             reserved;
-    logic [Bins*BinWidth-1:0] counts;
+    logic [114:0]                        reserved;
+    logic [GroupLengthWidth-1:0]         group_length;
+    logic signed [GroupSumWidth-1:0]     group_q;
+    logic signed [GroupSumWidth-1:0]     group_i;
+    logic [Bins*BinWidth-1:0]            counts;
   } loop_histogram_t;
 
   // Gain field of a profile

@@ -1,8 +1,7 @@
-// Lock detectors and C/N0 window of the loop engine
+// C/N0 window of the loop engine
 //
-// We low-pass the prompt's narrowband difference and power for the PLL lock test, and sum the
-// prompt envelope and power over a window of regular full updates for the C/N0 estimate, which
-// goes through the logarithm unit at the window end. The squares, the lock product and the
+// We sum the prompt envelope and power over a window of regular full updates for the C/N0
+// estimate, which goes through the logarithm unit at the window end. The squares and the
 // window's signal and noise powers are computed on the shared MAC, which this block feeds with
 // operands and whose results it picks up at fixed steps.
 module mgb_loop_power
@@ -25,16 +24,15 @@ module mgb_loop_power
     input loop_profile_fields_t                     profile_i,
     input loop_power_t                              power_i,
     input logic                                     code_lock_i,
+    input logic signed [31:0]                       filtered_power_i,
+    input logic signed [31:0]                       filtered_difference_i,
 
     // MAC operands and results
     input  logic signed [  AccumWidth-1:0] mac_result_i,
     output logic signed [OperandWidth-1:0] average_o,
     output logic signed [  AccumWidth-1:0] twice_power_o,
-    output logic signed [            31:0] filtered_power_o,
-    output logic signed [            31:0] filtered_difference_o,
 
     // New state
-    output logic                         pll_lock_o,
     output logic                         window_end_o,
     output logic        [LevelWidth-1:0] cn0_o,
     output logic                         code_lock_o,
@@ -70,51 +68,21 @@ module mgb_loop_power
     end
   end
 
-  // Lock filters
+  // Prompt power
   logic signed [AccumWidth-1:0] power_q;
-  logic signed [AccumWidth-1:0] difference_q;
-  logic signed [32:0] power_change_q;
-  logic signed [32:0] difference_change_q;
-  logic signed [31:0] filtered_power_q;
-  logic signed [31:0] filtered_difference_q;
 
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepPower + MacLatency) begin
       power_q <= mac_result_i;
     end
     if (run_i && step_i == StepDifference + MacLatency) begin
-      difference_q <= mac_result_i;
-      power_change_q <= 33'($signed(power_q[31:0])) - 33'($signed(power_i.filtered_power));
       power_sum_q <= (restart ? '0 : power_i.power_sum) + PowerSumWidth'(power_q[31:0]);
-    end
-    if (run_i && step_i == StepLockPower) begin
-      filtered_power_q <= power_i.filtered_power + 32'(power_change_q >>> profile_i.lock_shift);
-      difference_change_q <= 33'($signed(
-          difference_q[31:0]
-      )) - 33'($signed(
-          power_i.filtered_difference
-      ));
-    end
-    if (run_i && step_i == StepLockDifference) begin
-      filtered_difference_q <= power_i.filtered_difference +
-          32'(difference_change_q >>> profile_i.lock_shift);
     end
   end
 
   // The mean envelope goes to the MAC's operand register in the step it is formed
   assign average_o = OperandWidth'(amplitude_sum_q >> profile_i.cn0_window);
   assign twice_power_o = AccumWidth'(twice_power_q);
-  assign filtered_power_o = filtered_power_q;
-  assign filtered_difference_o = filtered_difference_q;
-
-  // PLL lock
-  logic pll_lock_q;
-
-  always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepLock + MacLatency) begin
-      pll_lock_q <= !mac_result_i[AccumWidth-1];
-    end
-  end
 
   // Signal and noise powers go to the logarithm as they leave the MAC, clamped to one
   logic log_valid;
@@ -211,7 +179,6 @@ module mgb_loop_power
     end
   end
 
-  assign pll_lock_o = pll_lock_q;
   assign window_end_o = window_end_q;
   assign cn0_o = cn0_clamped;
   assign code_lock_o = code_lock;
@@ -224,8 +191,8 @@ module mgb_loop_power
       power_o.power_sum = '0;
       power_o.count = '0;
     end else begin
-      power_o.filtered_power = filtered_power_q;
-      power_o.filtered_difference = filtered_difference_q;
+      power_o.filtered_power = filtered_power_i;
+      power_o.filtered_difference = filtered_difference_i;
       power_o.amplitude_sum = (restart || window_end_q) ? '0 : amplitude_sum_q;
       power_o.power_sum = (restart || window_end_q) ? '0 : power_sum_q;
       power_o.count = (restart || window_end_q) ? '0 : count_q;
@@ -233,8 +200,7 @@ module mgb_loop_power
   end
 
   logic unused;
-  assign unused = ^{log_out_valid, log_zero, log_tag, profile_i, power_q[AccumWidth-1:32],
-                    difference_q[AccumWidth-1:32]};
+  assign unused = ^{log_out_valid, log_zero, log_tag, profile_i, power_q[AccumWidth-1:32]};
 
 `ifndef SYNTHESIS
   // Assertions
