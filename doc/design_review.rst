@@ -404,8 +404,8 @@ The windowed FLL, the bit-edge search, the C/N0 estimator and the
 acquisition's ranking values were reviewed by a reviewer who had only the
 requirements and the changed loop-engine and acquisition documents, and
 who worked the cases below with small NumPy models of the stated
-arithmetic. None of these findings is fixed yet. Each is listed in the
-README's known issues.
+arithmetic. The findings still open are listed in the README's known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -423,11 +423,19 @@ README's known issues.
        the peak phase error is 132 degrees. Lock is lost and the
        search restarts.
      - high
-     - Rescale ACC by the ratio of integration lengths at every change,
-       or keep ACC per code period.
-     - Open. The verifier's model shows the related case: an aborted
-       search leaves a 20-period channel off the bit grid at 30 to
-       45 dB-Hz on a ramp.
+     - ACC is kept in the scale of the next integration: every dump
+       rescales it by ``2^s`` between short and ``N``-period
+       integrations, the same factor the integrator gains use. A search
+       given up on a loss of lock returns to ``N``-period integrations
+       with ACC rescaled, where the loop relocks. Keeping the search on
+       one-period integrations was tried and dropped: their Costas loop
+       hung near a quarter cycle at 33 dB-Hz in ``tb_loop``.
+     - Fixed. ``tb_loop`` ``search_ramp`` (third order, ``N = 20``,
+       5 Hz/s, 40 dB-Hz): worst phase error from the first search dump
+       to sync 0.081 cycle against a bound of 0.1 (0.219 on the design
+       before the fix, which fails), and after a quarter-cycle phase step
+       in the search the search is given up, the channel relocks and
+       reaches sync with 12 valid bits.
    * - P2
      - 50 dB-Hz, 20 ms, tap shift 5. The noise power is the difference
        of two terms near 59,000 LSB whose true value is about 15 LSB, and
@@ -458,39 +466,62 @@ README's known issues.
        power terms fall to a few LSB, so lock reduces to a sign test and
        flickers at 40 dB-Hz for ``N`` of 10 and more.
      - medium
-     - Reduce the tap shift on short dumps, or hold the lock filter
-       during them.
-     - Open.
+     - During the search the lock test runs on lock groups, the sums of
+       the one-period prompts over ``N`` periods, so its powers are those
+       of an ``N``-period integration. Between group ends the lock filters
+       and flag hold. The test has its own MAC operations (13, 14 and 21).
+     - Fixed. ``tb_loop`` ``search_lock``: with tap shift 5 and
+       ``N = 20`` a carrier held 35 degrees off clears the lock flag in
+       the search (the design before the fix keeps it set for 500 dumps,
+       which fails), and at 40 dB-Hz the flag is set on every one-period
+       search dump whose carrier was held.
    * - P6
      - Below about 32 dB-Hz the one-period lock ratio falls under the
        threshold, so the search aborts and restarts and bit sync stalls.
      - medium
-     - Decide lock on ``N``-period energy during the search.
-     - Open. The verifier's model sweep shows no C/N0 window closing at
-       30 dB-Hz from 4 ms up.
+     - Lock decided on ``N``-period energy during the search (the lock
+       groups of P5).
+     - Fixed. ``tb_loop`` ``search_lock``, ``N = 20``: the search is given
+       up 2 times at 30 dB-Hz and 0 times at 33 dB-Hz before sync, against
+       a bound of 4 (43 and 6 times on the design before the fix, which
+       fails). Sync at 30 dB-Hz took 1,621 dumps, because the Costas loop
+       on one-period updates is weak there.
    * - P7
      - Sync can be declared in a dump whose computed lock is clear, and
        the document's rules then give both ``align = 1`` and
        ``align = 0``. Under ``align = 0`` with ``N = 4`` no bit ever
        completes.
      - medium
-     - State that the declaring dump always realigns.
-     - Open.
+     - The loop engine document now states that the declaring dump
+       realigns whatever its lock flag, as the RTL and the model did.
+     - Fixed. ``tb_loop`` ``bit_profiles``: with ``N = 4`` and
+       ``Nb = 20`` the declaring dump completes a lock group that clears
+       the lock, gives ``align = 1`` and ``int_count = 3``, and the
+       following bits complete on the edge and are valid.
    * - P8
      - The pull-in bound rests on the carrier staying within 25 Hz after
        the switch, which is not PLL lock, and bit sync after the switch
        is neither measured nor bounded.
      - medium
-     - Measure the lock flag after the switch and the time to bit sync,
-       and state both.
-     - Open.
+     - Both measured on the reference model and stated in the loop
+       engine document (pull-in section), and the pull-in sweep of
+       ``make loop-model`` now fails a run whose lock flag is not set
+       again within 250 ms of the switch or whose bit sync takes over
+       500 ms.
+     - Fixed. ``make loop-model`` pull sweep on seeds 22, 1, 2 and 3
+       (120 runs): last clear lock flag at most 87 ms (second order) and
+       232 ms (third order) after the switch, set in every measurement
+       from 300 ms on, bit sync 168 to 488 ms after the switch.
    * - P9
      - The issue schedule selects PS's operands in cycle 26, but G leaves
        the MAC at cycle 27 and is not in the bypass list.
      - medium
-     - Swap PS and AID1, or add G to the bypass list.
-     - Open in the document. The RTL and the model agree bit for bit in
-       ``tb_loop``, so the RTL follows one of the readings.
+     - The document's table now matches the RTL: ``T1`` at 27, ``PS``
+       at 29 and ``PN`` at 30, so ``G`` leaves the MAC at 27 before
+       ``PS``'s operands are selected at 28. No cycle of the RTL moved.
+     - Fixed. The datapath's schedule assertions (MAC tag at each result
+       step) hold in every ``tb_loop`` test, and the command latency is
+       41 cycles (limit 48).
    * - P10
      - With ``N > 1`` the window takes no search dump, so C/N0 stays 0
        from a commit until sync plus a whole window (at least 640 ms at
@@ -504,26 +535,39 @@ README's known issues.
      - One invalid dump every 5 ms clears the FLL window each time, so
        the FLL never acts and the PLL alone cannot pull in from 250 Hz.
      - low
-     - Drop only the pair on a short path.
-     - Open.
+     - A short path, and the unmeasured full update after it, keep
+       ``SC``, ``SD`` and ``J``. Only a discontinuity clears them.
+     - Fixed. ``tb_loop`` ``fll_windows``: one invalid dump in five
+       gives 4 window ends in 60 dumps, each at the prompt's advance
+       (none on the design before the fix, which fails).
    * - P12
      - ``fll_window = 1`` cancels the signal in a window that holds one
        bit change.
      - low
-     - Require ``fll_window`` of 2 or more.
-     - Open.
+     - A field of 1 gives windows of four pairs (and 5 to 7 give 16),
+       stated in the loop engine document and the interface document's
+       profile table.
+     - Fixed. ``tb_loop`` ``fll_windows``: with a field of 1 the windows
+       end at pairs 4 and 8 (at pair 2 on the design before, which
+       fails).
    * - P13
      - Lowering ``fll_window`` while a window is open leaves the equality
        test unmet until the 5-bit count wraps.
      - low
-     - End the window on ``J' >= M``.
-     - Open.
+     - The window ends on ``J' >= M``.
+     - Fixed. ``tb_loop`` ``fll_windows``: six pairs into a window of
+       16 the field is lowered to 2, and the window ends at the next pair
+       (no end on the design before, which fails).
    * - P14
      - ``N = 3`` with ``Nb = 20`` reports sums over three data bits as
        valid bits.
      - low
-     - Clear bit-valid, or refuse such profiles.
-     - Open.
+     - Bit synchronization is on only where ``N`` divides ``Nb``. Other
+       profiles get no search, no sync and no bits, as the interface
+       document's profile table now says.
+     - Fixed. ``tb_loop`` ``bit_profiles``: ``N = 3`` with ``Nb = 20``
+       gives ``align = 0`` on 60 dumps and no sync (the design before
+       searched, which fails).
    * - P15
      - The ranking value's detection rate of 97.8 % was measured on the
        trials it was chosen on, and the floating-point budget on another

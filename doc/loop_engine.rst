@@ -276,11 +276,29 @@ not model the DLL's discriminator. It lets the code error decay with the
 time constant of a 2 Hz first-order DLL and takes the prompt's loss as
 ``1 - |tau|`` for a code error ``tau`` in chips.
 
+The study holds the carrier after the switch but does not model the lock
+flag or bit sync. Both are measured on the reference model, which is bit
+exact with the engine, by the pull-in sweep of ``make loop-model`` (the
+front-end model at 40 dB-Hz with data bits, starts of -250, -125, 0,
++125 and +250 Hz and code errors of -0.5, 0 and +0.5 chip, the switch to
+the 1 ms tracking profile 100 ms into a lasting lock, 1.3 s of tracking
+after it). On seeds 22, 1, 2 and 3 (120 runs) the PLL lock flag was clear
+only in the first updates after the switch, whose loop-init clears it:
+its last clear measurement came at most 87 ms after the switch with the
+second-order PLL and 232 ms with the third-order one (95% within 16 and
+46 ms), and from 300 ms after the switch to the end it was set in every
+measurement. Bit sync came 168 to 440 ms after the switch with the
+second-order PLL and 168 to 488 ms with the third-order one. The sweep
+prints both figures for each run (``unlocked_after_switch``,
+``last_unlocked_ms`` and ``sync_after_switch_ms``).
+
 So with data bits at 40 dB-Hz, a channel started within half a bin of the
 carrier and half a chip of the code on the example's pull-in profile
 reaches PLL lock within 1 s with the second-order PLL and within 2.5 s
-with the third-order one, and it keeps the lock after a switch to the
-tracking profile.
+with the third-order one. After a switch to the tracking profile its lock
+flag is set again within 250 ms and it reaches bit sync within 500 ms.
+These bounds hold for the runs above, with margins of 18 and 12 ms over
+the worst run, and are not derived beyond them.
 
 Period index and continuity
 ---------------------------

@@ -254,6 +254,9 @@ int run_pull(bool third, double cerr, unsigned seed) {
   std::vector<uint64_t> lock_from(cases, ~0ull), lock_at(cases, ~0ull), switch_block(cases, 0);
   std::vector<bool> switched(cases, false), held(cases, true), synced(cases, false);
   std::vector<double> worst_phase(cases, 0.0), worst_code(cases, 0.0);
+  // after the switch: measurements with the PLL lock flag clear, and the first with bit sync
+  std::vector<int> unlocked(cases, 0), measured(cases, 0);
+  std::vector<uint64_t> sync_at(cases, ~0ull), unlocked_last(cases, ~0ull);
   const uint64_t last_block = target + 4 * (2600 + 1300);
   for (uint64_t b = 0; b < last_block; ++b) {
     feed_block(fe, model, b);
@@ -301,7 +304,14 @@ int run_pull(bool third, double cerr, unsigned seed) {
           switch_block[c] = to;
           switched[c] = true;
         }
-      } else if (r.beat[1] >= 512 * (switch_block[c] + 1200)) {
+      }
+      if (switched[c] && r.beat[1] >= 512 * switch_block[c]) {
+        ++measured[c];
+        unlocked[c] += !lock;
+        if (!lock) unlocked_last[c] = r.beat[1];
+        if (((r.beat[6] >> 18) & 1) && sync_at[c] == ~0ull) sync_at[c] = r.beat[1];
+      }
+      if (switched[c] && r.beat[1] >= 512 * (switch_block[c] + 1200)) {
         const Truth t = truth(fe, c, long(r.beat[1]));
         held[c] = held[c] && lock;
         worst_phase[c] = std::max(worst_phase[c], std::fabs(phase_error(t, r)));
@@ -319,13 +329,21 @@ int run_pull(bool third, double cerr, unsigned seed) {
   int failures = warnings.empty() ? 0 : 1;
   for (int k = 0; k < cases; ++k) {
     const double lock_ms = lock_at[k] == ~0ull ? -1.0 : double(lock_at[k] - start) / 2048.0;
+    // the specification's figures after the switch: the lock flag set again within 250 ms and
+    // bit sync within 500 ms
+    const bool after_ok = unlocked_last[k] == ~0ull || unlocked_last[k] <= 512 * switch_block[k] + 250 * 2048;
+    const bool sync_ok = sync_at[k] != ~0ull && sync_at[k] <= 512 * switch_block[k] + 500 * 2048;
     const bool ok = switched[k] && lock_ms <= bound_ms && held[k] && synced[k] && worst_phase[k] <= 0.1 &&
-                    worst_code[k] <= 0.15;
+                    worst_code[k] <= 0.15 && after_ok && sync_ok;
     failures += !ok;
+    const double sync_ms = sync_at[k] == ~0ull ? -1.0 : double(sync_at[k] - 512 * switch_block[k]) / 2048.0;
+    const double clear_ms =
+        unlocked_last[k] == ~0ull ? -1.0 : double(unlocked_last[k] - 512 * switch_block[k]) / 2048.0;
     std::printf("PULL order=%d freq_error=%+.0f code_error=%+.2f lock_ms=%.1f bound_ms=%ld held=%d sync=%d "
-                "worst_phase=%.3f worst_code=%.3f %s\n",
+                "unlocked_after_switch=%d/%d last_unlocked_ms=%.0f sync_after_switch_ms=%.0f worst_phase=%.3f "
+                "worst_code=%.3f %s\n",
                 third ? 3 : 2, -250.0 + 125.0 * k, cerr, lock_ms, bound_ms, int(held[k]), int(synced[k]),
-                worst_phase[k], worst_code[k], ok ? "ok" : "FAIL");
+                unlocked[k], measured[k], clear_ms, sync_ms, worst_phase[k], worst_code[k], ok ? "ok" : "FAIL");
   }
   std::printf("%d passed, %d failed\n", cases - failures, failures);
   return failures ? 1 : 0;

@@ -200,18 +200,18 @@ in `doc/test_plan.rst`.
   This is the final figure after the attempts that the acquisition
   document describes. `make acq` detects 96 of 100.
 - Faults found by the review of the pull-in, C/N0 and ranking changes
-  (design review P1 to P18) are not fixed yet. The main ones: a
-  third-order channel with long integrations on a Doppler ramp can lose
-  lock when the bit-edge search starts, because the acceleration state is
-  not rescaled (P1), and an aborted search leaves a 20-period channel off
-  the bit grid, where it does not relock. The C/N0 estimate can read 2 to
-  6 dB high at 50 dB-Hz with 20 ms integrations (P2). At 30 dB-Hz and 1 ms
-  one window of 32 updates has a bias of -3.3 dB and a spread of 10.3 dB
-  (P3), and below about 32 dB-Hz the search keeps aborting, so from 4 ms
-  up no C/N0 window closes (P6). The window takes no search dumps, so
-  C/N0 stays 0 from a commit until bit sync plus a whole window (P10). The
-  loop-engine document's issue schedule names a MAC result one cycle
-  before it leaves the MAC (P9).
+  (design review P1 to P18): P1, P5 to P9 and P11 to P14 are fixed, the
+  others are open. The C/N0 estimate can read 2 to 6 dB high at 50 dB-Hz
+  with 20 ms integrations (P2). At 30 dB-Hz and 1 ms one window of 32
+  updates has a bias of -3.3 dB and a spread of 10.3 dB (P3). The window
+  takes no search dumps, so C/N0 stays 0 from a commit until bit sync plus
+  a whole window (P10).
+- The bit-edge search runs the carrier loop on one-period integrations,
+  whose Costas discriminator is weak below about 33 dB-Hz. With
+  `N = 20` the `tb_loop` test `search_lock` reaches sync at 30 dB-Hz
+  only after 1,621 dumps, and keeping the search on one-period
+  integrations through a loss of lock let the loop hang near a quarter
+  cycle at 33 dB-Hz, which is why a search is given up on a loss of lock.
 - `cn0_short` fails, kept in the suite and listed in
   `dv/tb_top/known_failures.txt`: the mean C/N0 error is -1.44 dB over 9
   windows at 45 dB-Hz with 4 ms integrations and +0.90 dB over 39 windows
