@@ -87,11 +87,24 @@ lengths (at the start and end of a search, and at a realignment) measures
 the advance between their centres, which are not ``N`` periods apart. The
 FLL takes that error as it comes. It is gated off in lock, which is where
 searches and realignments happen, in a profile that sets ``fll_gate``. A measured update adds
-its pair to the window, ``J' = J + 1``. When ``J'`` reaches the window
-``M = 2^fll_window`` the window ends: the angle of ``(DOT, CROSS)`` is
-``eF`` and ``SC``, ``SD`` and ``J`` restart from zero. Otherwise ``eF = 0``
-and ``SC' = CROSS``, ``SD' = DOT``. An update that is not measured, and
-every short path, sets ``eF = 0`` and clears ``SC``, ``SD`` and ``J``.
+its pair to the window, ``J' = J + 1``. When ``J' >= M`` the window
+ends: the angle of ``(DOT, CROSS)`` is ``eF`` and ``SC``, ``SD`` and
+``J`` restart from zero. Otherwise ``eF = 0`` and ``SC' = CROSS``,
+``SD' = DOT``. The test is ``J' >= M`` rather than equality so that a
+window open when software lowers ``fll_window`` ends at its next pair.
+
+Every other dump sets ``eF = 0``. One that is not continuous clears
+``SC``, ``SD`` and ``J``. A short path, and a continuous full update that
+is not measured because its stored prompt is invalid, leave them as they
+are. So an invalid integration drops only the two pairs it belongs to,
+and a window still fills when invalid dumps come regularly (one every
+5 ms, for example), only more slowly.
+
+The window is ``M = 2^w`` pairs with ``w`` taken from the profile's
+``fll_window``: 0, 2, 3 and 4 give ``w`` equal to the field, a write of 1
+gives ``w = 2`` and a write of 5 to 7 gives ``w = 4``. A window of two
+pairs is refused because one bit change between its prompts turns one
+of its two products around and cancels the signal.
 
 For the angle, ``CROSS`` and ``DOT`` are scaled by one common shift. A
 negative value is replaced by its one's complement (``-1 - v``), the two
@@ -105,7 +118,7 @@ integration to the next over the window, in units of 2^-16 cycle.
 The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
 drops out of the FLL term, and it is applied once per window with its
 shift reduced by ``fll_window``, so that the FLL's bandwidth does not
-depend on ``M``. A profile must have ``KF.s`` at least ``fll_window``.
+depend on ``M``. A profile must have ``KF.s`` at least ``w``.
 When it has not, the shift is taken as 0.
 With the profile's ``fll_gate`` bit set, the FLL term is dropped
 (``eF`` is not applied, though it is still reported) when the PLL lock
@@ -155,7 +168,7 @@ VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of i
 FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
 T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
 ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
-VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - fll_window), T1)``           new VEL
+VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - w), T1)``                    new VEL
 F       ``FNEW[47:16]``                                                 new carrier rate
 DF      ``F - FREF`` (33 bits, signed)                                  carrier change
 AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
@@ -263,11 +276,29 @@ not model the DLL's discriminator. It lets the code error decay with the
 time constant of a 2 Hz first-order DLL and takes the prompt's loss as
 ``1 - |tau|`` for a code error ``tau`` in chips.
 
+The study holds the carrier after the switch but does not model the lock
+flag or bit sync. Both are measured on the reference model, which is bit
+exact with the engine, by the pull-in sweep of ``make loop-model`` (the
+front-end model at 40 dB-Hz with data bits, starts of -250, -125, 0,
++125 and +250 Hz and code errors of -0.5, 0 and +0.5 chip, the switch to
+the 1 ms tracking profile 100 ms into a lasting lock, 1.3 s of tracking
+after it). On seeds 22, 1, 2 and 3 (120 runs) the PLL lock flag was clear
+only in the first updates after the switch, whose loop-init clears it:
+its last clear measurement came at most 87 ms after the switch with the
+second-order PLL and 232 ms with the third-order one (95% within 16 and
+46 ms), and from 300 ms after the switch to the end it was set in every
+measurement. Bit sync came 168 to 440 ms after the switch with the
+second-order PLL and 168 to 488 ms with the third-order one. The sweep
+prints both figures for each run (``unlocked_after_switch``,
+``last_unlocked_ms`` and ``sync_after_switch_ms``).
+
 So with data bits at 40 dB-Hz, a channel started within half a bin of the
 carrier and half a chip of the code on the example's pull-in profile
 reaches PLL lock within 1 s with the second-order PLL and within 2.5 s
-with the third-order one, and it keeps the lock after a switch to the
-tracking profile.
+with the third-order one. After a switch to the tracking profile its lock
+flag is set again within 250 ms and it reaches bit sync within 500 ms.
+These bounds hold for the runs above, with margins of 18 and 12 ms over
+the worst run, and are not derived beyond them.
 
 Period index and continuity
 ---------------------------
@@ -293,9 +324,13 @@ Short path
 A short-path dump (invalid or truncated) updates no filter, lock filter,
 lock flag or C/N0 estimate. It:
 
-* clears the stored prompt's valid bit and the FLL window (``SC``,
+* clears the lock group (``GI``, ``GQ`` and ``GL``);
+
+* clears the stored prompt's valid bit and keeps the FLL window (``SC``,
   ``SD`` and ``J``), so the next full update is a PLL-only update
-  (``eF = 0``) that stores a fresh FLL reference;
+  (``eF = 0``) that adds no pair and stores a fresh FLL reference;
+* rescales ``ACC`` when its integration is short (see `Gains of short
+  integrations`_), because the next integration is ``N`` periods long;
 * stores the period index and advances or resets the bit position as any
   dump does;
 * empties the C/N0 window;
@@ -306,22 +341,50 @@ lock flag or C/N0 estimate. It:
 Lock detectors
 --------------
 
-**Powers.** A full update forms
+**Powers.** A full update forms the powers of its lock operands
+``(iK, qK)``:
 
-* ``II = MAC(iP, iP, 16, 0)``
-* ``NBP = MAC(qP, qP, 16, II)`` (about ``(I^2 + Q^2) / 2^16``)
-* ``NBD = MAC(qP, -qP, 16, II)`` (about ``(I^2 - Q^2) / 2^16``)
+* ``KI = MAC(iK, iK, 16, 0)`` and ``KQ = MAC(qK, qK, 16, 0)``
+* ``LP = KI + KQ`` and ``LD = KI - KQ``
 
-and filters them with the profile's ``lock_shift`` (0 to 7) as 32-bit
-signed values:
+On an update of ``N`` periods the lock operands are the prompt, so
+``LP`` is about ``(iP^2 + qP^2) / 2^16`` and ``LD`` about
+``(iP^2 - qP^2) / 2^16``. During the edge search they sum the prompts
+of ``N`` periods (see below). A lock test filters the two powers with the
+profile's ``lock_shift`` (0 to 7) as 32-bit signed values:
 
-``FP' = FP + ((NBP - FP) >>> lock_shift)`` and
-``FD' = FD + ((NBD - FD) >>> lock_shift)``.
+``FP' = FP + ((LP - FP) >>> lock_shift)`` and
+``FD' = FD + ((LD - FD) >>> lock_shift)``.
 
 **PLL lock.** ``LK = MAC(lock_fraction, -(FP' >>> 5), 0, (FD' >>> 5) << 6)``,
 and the PLL lock flag is set to ``LK >= 0``. This is
 ``FD' >= (lock_fraction / 64) FP'``, the usual test of the filtered
 ``cos 2 phi`` against a threshold, done by multiplication.
+
+**Lock on short integrations.** A one-period integration has ``1/N`` of
+the amplitude of the ``N``-period one that the profile was set up for. Its
+powers fall to a few LSB at the tap shift of a long integration (5 at
+20 ms), and its signal-to-noise ratio is ``N`` times lower, so at 30 dB-Hz
+and 1 ms the filtered ratio stays under any useful threshold. The lock test
+therefore runs on ``N`` periods during the edge search. The state holds a
+lock group: the sums ``GI`` and ``GQ`` of the prompts of the short
+integrations so far (28 bits signed) and their length ``GL`` in periods.
+A full update whose integration is short (continuous with ``d < N``)
+forms ``GI + iP``, ``GQ + qP`` and ``GL + d``:
+
+* When ``GL + d >= N`` the group is complete. The lock operands are
+  ``iK = clamp(GI + iP)`` and ``qK = clamp(GQ + qP)``, with the clamp to
+  ``-(2^22 - 1)`` and ``2^22 - 1`` of the tap operands, the lock test runs
+  and the group restarts from zero.
+* Otherwise the sums and the length are stored, and the update makes no
+  lock test: ``FP``, ``FD`` and the PLL lock flag keep their values.
+
+Every other full update (not continuous, or of ``N`` periods) runs the
+lock test on its own prompt, ``iK = iP`` and ``qK = qP``, and clears the
+group, and so does a short path and a loop-init. The group sums a bit
+change with the rest (the search does not know the edge yet), exactly as
+the ``N``-period integrations before the search did, so the lock flag
+during the search reads as it did before it.
 
 **Code lock.** The flag follows the C/N0 estimate with hysteresis. At the
 end of each C/N0 window it is set when ``CN0 >= 256 * cn0_threshold`` and
@@ -498,9 +561,11 @@ Bit synchronization and data bits
 ---------------------------------
 
 Bit synchronization is on when the profile's ``bit_period`` ``Nb`` is 2
-to 20 and ``int_periods`` ``N`` is at most ``Nb``. Otherwise the bit
-fields of the state stay zero. ``N`` must divide ``Nb`` for data bits to
-be reported for every bit.
+to 20 and ``int_periods`` ``N`` divides ``Nb``. Otherwise the bit
+fields of the state stay zero and the channel never searches. A length
+that does not divide the bit (``N = 3`` with ``Nb = 20``, say) cannot
+end every integration on a bit edge, and its sums would span several
+data bits, so such a profile gets no bit synchronization.
 
 We find the bit edge from sign changes of the prompt between one-period
 integrations, the usual histogram method, whatever ``N`` is. A channel
@@ -518,10 +583,24 @@ the bit edge and the data-bit fields.
 
 **Search.** A full update searches when bit synchronization is on,
 ``N > 1``, the PLL lock flag it computes is set and the sync flag it
-stores is clear (it neither declares sync nor finds the channel in sync). Its command has ``align = 1`` and
-``int_count = 1``, so the channel's next integration is one code period
-long. When the PLL lock flag is clear, or after a short path, the command
-has ``align = 0`` and the channel returns to ``N``-period integrations.
+stores is clear (it neither declares sync nor finds the channel in
+sync). Its command has ``align = 1`` and ``int_count = 1``, so the
+channel's next integration is one code period long. When the PLL lock
+flag is clear the search is given up: the command has ``align = 0`` and
+the channel returns to ``N``-period integrations. A short path, whose
+command has ``has_command = 0``, also gives one ``N``-period integration.
+The histogram keeps its counts, and the search resumes at the next
+update whose lock flag is set.
+
+Giving the search up is what lets a channel in trouble recover. On
+one-period updates the Costas discriminator works at ``1/N`` of the
+signal-to-noise ratio, and at 33 dB-Hz and below it can hang near a
+quarter cycle for hundreds of milliseconds, while the ``N``-period loop
+pulls the phase back in. The lock test on ``N``-period groups (see
+`Lock detectors`_) gives the search up only when the carrier is really
+lost, not on the noise of one-period powers. ``ACC`` is rescaled at the
+return to ``N`` periods (see `Gains of short integrations`_), so a
+third-order loop on a Doppler ramp comes back with the ramp it had.
 
 **Histogram.** Twenty 4-bit bins count sign changes of the prompt I
 between consecutive integrations. A continuous full update, with the
@@ -540,7 +619,8 @@ of ``N``, and a sign change counted there can come from an edge up to
 ``H / 2`` is what rejects such a bin.
 
 **Realignment.** The command of the dump that declares sync has
-``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
+``align = 1`` and ``int_count = ((delta - 1) mod N) + 1`` whatever the
+PLL lock flag that the dump computes, where
 ``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
 block the command applies in, the channel's next boundary falls
 ``int_count`` periods later, and every ``N`` periods after that, so a
@@ -566,6 +646,25 @@ this divides the integrator gains by exactly ``N`` (2 and 4) or by
 second-order loop keeps its natural frequency within 12% and its damping
 within 11% of the design.
 
+``ACC`` holds the change of ``VEL`` per update, so it is kept in the
+scale of the integrations it is applied to: as it stands for a short
+integration, it is ``2^s`` times smaller than for an ``N``-period one.
+Every hardware-loop dump rescales the ``ACC`` it stores (the filter's
+``ACC'`` on a full update, the unchanged ``ACC`` on a short path) by
+the change of scale from its own integration to the next one:
+
+* ``ACC' >>> s`` when the dump is not short and the ``E`` it stores is
+  less than ``N`` (the start of a search);
+* ``ACC' << s`` (64 bits, wrapping) when the dump is short and the ``E``
+  it stores is ``N`` (the return to ``N``-period integrations);
+* ``ACC'`` otherwise.
+
+The realignment's integration of ``int_count`` periods is short and
+uses the one-period scale. Without the rescale a third-order loop on a
+Doppler ramp would add the ramp of ``N`` periods at every one-period
+update. At 20 ms and 5 Hz/s that is a 100 Hz/s ramp during the search,
+enough to lose the lock.
+
 **Data bits.** Before sync the bit sum, the bad mark, the data bit, the
 bit-valid flag and the bit count are all zero. Once in sync, every full
 update adds ``iP`` to the 32-bit bit sum, and a short-path dump marks the
@@ -590,7 +689,8 @@ generation       the dump's header generation
 has_command      1 after a full update, 0 after the short path
 carrier_rate     ``F`` (0 when ``has_command = 0``)
 code_rate        ``R`` (0 when ``has_command = 0``)
-align            1 on a search dump and on the dump that declares bit sync, else 0
+align            1 on a search dump and on the dump that declares bit sync (whatever
+                 its PLL lock flag), else 0
 int_count        1 on a search dump, as in `Bit synchronization and data bits`_ on the
                  declaring dump, else 0
 ===============  ==========================================================
@@ -650,6 +750,9 @@ Word  Bits      Field
 2     187       window of one-period integrations
 
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
+3     107:80    ``GI``, lock group I sum (signed)
+3     135:108   ``GQ``, lock group Q sum (signed)
+3     140:136   ``GL``, lock group length
 ====  ========  =======================================================
 
 A full update stores ``(iP, qP)`` with its valid bit. The state words are
@@ -816,28 +919,27 @@ Cycle  CORDIC               MAC                           Other
 2      early ``ME``                                       read word 0
 3      late ``ML``          ``X1``                        read word 2
 4      prompt ``eP``        ``X2``                        read word 3
-5                           ``II``                        ``DM``, ``E2``, ``O - B[v]``
-6                                                         ``M``
-7                           ``CROSS``
+5                                                         ``DM``, ``E2``, ``O - B[v]``
+6                                                         ``M``, lock group sums
+7                           ``CROSS``                     lock operands
 8                           ``DOT``
-9                           ``NBP``
-10                          ``NBD``
 11                          ``PN``
 12                          ``V``
-13                                                        normalize ``CROSS``, ``DOT``
+13                          ``KI``                        normalize ``CROSS``, ``DOT``
+14                          ``KQ``
 15     frequency ``eF``                                   log of ``PN``
 16                          ``PS``
-17                          ``LK``
+18                                                        ``LP - FP``, ``LD - FD``
+19                                                        ``FP'``, ``FD'``
 20                                                        ``S``, ``DIF``, log of ``PS``
-21                                                        reciprocal of ``S``, ``DEV``
+21                          ``LK``                        reciprocal of ``S``, ``DEV``
 22                          ``FNEW``                      ``DS``
 23                          ``DEV^2``
 24                          ``ACC'``
 25                          ``EN``
 26                          ``Q0``
-27                                                        ``SS``, correct ``CN0``
+27                          ``T1``                        ``SS``, correct ``CN0``
 28                          ``AID1``
-30                          ``T1``
 31                          ``D``
 32                          ``AID2``
 34                          ``VEL'``

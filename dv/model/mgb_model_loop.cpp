@@ -252,10 +252,13 @@ LoopProfile decode_profile(const uint32_t w[kProfileWords]) {
 
 namespace {
 
-int32_t operand(uint64_t beat_half, int shift) {
-  const int64_t x = int64_t(int32_t(uint32_t(beat_half))) >> shift;
+int32_t clamp_operand(int64_t x) {
   const int64_t limit = (int64_t(1) << 22) - 1;
   return int32_t(x > limit ? limit : x < -limit ? -limit : x);
+}
+
+int32_t operand(uint64_t beat_half, int shift) {
+  return clamp_operand(int64_t(int32_t(uint32_t(beat_half))) >> shift);
 }
 
 int bit_length(uint64_t v) { return v == 0 ? 0 : 64 - __builtin_clzll(v); }
@@ -270,6 +273,12 @@ int short_gain_shift(int n_periods) {
   const int v = (3 * n_periods) / 2;
   return v <= 1 ? 0 : bit_length(uint64_t(v)) - 1;
 }
+
+// log2 of the FLL window from the profile field: 1 acts as 2 and 5 to 7 as 4
+int fll_window_log(int field) { return field == 1 ? 2 : std::min(field, 4); }
+
+// whether N divides Nb, the condition of bit synchronization with N <= Nb <= 20
+bool divides(int n_periods, int bit_period) { return n_periods >= 1 && bit_period % n_periods == 0; }
 
 // a gain field applied to a discriminator, MAC(g.m, e << 8, g.s, c)
 int64_t gain(int m, int s, int e, int64_t c) { return mac(m, int64_t(e) * 256, c, s); }
@@ -342,7 +351,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, s.fll_dot, 0), 0);
   const bool measured = s.prompt_valid && continuous;
   const int pairs = s.fll_pairs + 1;
-  const bool fll_end = measured && pairs == (1 << p.fll_window);
+  const int fll_window = fll_window_log(p.fll_window);
+  const bool fll_end = measured && pairs >= (1 << fll_window);
   int ef = 0;
   if (fll_end && !(cross == 0 && dot == 0)) {
     const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
@@ -363,7 +373,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   trace_.me = me;
   trace_.ml = ml;
 
-  const bool bits_on = p.bit_period >= 2 && p.bit_period <= 20 && n_periods <= p.bit_period;
+  const bool bits_on = p.bit_period >= 2 && p.bit_period <= 20 && n_periods <= p.bit_period &&
+                       divides(n_periods, p.bit_period);
   const int old_position = s.position;
 
   // bit position
@@ -388,10 +399,12 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   out.command.channel = channel;
   out.command.generation = int((item.beat[0] >> 24) & 0xff);
 
-  if (short_path || !measured || fll_end) {
+  // an invalid integration drops its pairs and keeps the window
+  if (!continuous || (measured && !short_path && fll_end)) {
     s.fll_cross = 0;
     s.fll_dot = 0;
     s.fll_pairs = 0;
+  } else if (short_path || !measured) {
   } else {
     s.fll_cross = wrap_signed(cross, 50);
     s.fll_dot = wrap_signed(dot, 50);
@@ -400,6 +413,9 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
   if (short_path) {
     s.prompt_valid = false;
+    s.lock_i = 0;
+    s.lock_q = 0;
+    s.lock_length = 0;
     s.first_envelope = 0;
     s.deviation_sum = 0;
     s.square_sum = 0;
@@ -412,17 +428,47 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     trace_.ef = ef;
     trace_.d = d;
 
-    // lock detectors
-    const int64_t ii = mac(ip, ip, 0, 16);
-    const int64_t nbp = mac(qp, qp, ii, 16);
-    const int64_t nbd = mac(qp, -int64_t(qp), ii, 16);
-    const int32_t fp = wrap32(int64_t(s.fp) + (int64_t(wrap32(nbp - s.fp)) >> p.lock_shift));
-    const int32_t fd = wrap32(int64_t(s.fd) + (int64_t(wrap32(nbd - s.fd)) >> p.lock_shift));
-    const int64_t lk = mac(p.lock_fraction, -(int64_t(fp) >> 5), (int64_t(fd) >> 5) * 64, 0);
+    // lock operands: the prompt, or the sum of a lock group of short integrations
+    int32_t ik = ip;
+    int32_t qk = qp;
+    bool lock_test = true;
+    if (short_integration) {
+      const int32_t gi = s.lock_i + ip;
+      const int32_t gq = s.lock_q + qp;
+      const int gl = s.lock_length + length;
+      if (gl >= n_periods) {
+        ik = clamp_operand(gi);
+        qk = clamp_operand(gq);
+        s.lock_i = 0;
+        s.lock_q = 0;
+        s.lock_length = 0;
+      } else {
+        lock_test = false;
+        s.lock_i = gi;
+        s.lock_q = gq;
+        s.lock_length = gl;
+      }
+    } else {
+      s.lock_i = 0;
+      s.lock_q = 0;
+      s.lock_length = 0;
+    }
+    trace_.lock_test = lock_test;
+
+    // lock detectors, held while a lock group fills
     const bool lock_before = s.pll_lock;
-    s.fp = fp;
-    s.fd = fd;
-    s.pll_lock = lk >= 0;
+    if (lock_test) {
+      const int64_t ki = mac(ik, ik, 0, 16);
+      const int64_t kq = mac(qk, qk, 0, 16);
+      const int64_t lp = ki + kq;
+      const int64_t ld = ki - kq;
+      const int32_t fp = wrap32(int64_t(s.fp) + (int64_t(wrap32(lp - s.fp)) >> p.lock_shift));
+      const int32_t fd = wrap32(int64_t(s.fd) + (int64_t(wrap32(ld - s.fd)) >> p.lock_shift));
+      const int64_t lk = mac(p.lock_fraction, -(int64_t(fp) >> 5), (int64_t(fd) >> 5) * 64, 0);
+      s.fp = fp;
+      s.fd = fd;
+      s.pll_lock = lk >= 0;
+    }
 
     // carrier and code filters
     const int64_t va = int64_t(uint64_t(s.vel) + uint64_t(s.acc));
@@ -432,9 +478,9 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     const int64_t t1 = gain(p.k2m, std::min(63, p.k2s + scale), ep, va);
     const int64_t acc = gain(p.k3m, std::min(63, p.k3s + 2 * scale), ep, s.acc);
     // the FLL is applied once per window, and not at all in PLL lock when gated
-    if (p.kfm != 0 && p.kfs < p.fll_window) warn("profile FLL gain shift below the FLL window");
+    if (p.kfm != 0 && p.kfs < fll_window) warn("profile FLL gain shift below the FLL window");
     const int eg = (p.fll_gate && s.pll_lock) ? 0 : ef;
-    const int64_t vel = gain(p.kfm, std::max(0, p.kfs - p.fll_window), eg, t1);
+    const int64_t vel = gain(p.kfm, std::max(0, p.kfs - fll_window), eg, t1);
     const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
     const int64_t df = int64_t(f) - int64_t(s.fref);
     if (p.as < 8) warn("profile aiding shift below 8");
@@ -579,6 +625,15 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   s.period_index = pi;
   s.period_valid = true;
   s.next_length = (out.command.has_command && out.command.align) ? out.command.int_count : n_periods;
+
+  // ACC in the scale of the next integration, short or N periods
+  const int acc_shift = short_gain_shift(n_periods);
+  const bool next_short = s.next_length < n_periods;
+  if (short_integration && !next_short) {
+    s.acc = int64_t(uint64_t(s.acc) << acc_shift);
+  } else if (!short_integration && next_short) {
+    s.acc = s.acc >> acc_shift;
+  }
 }
 
 uint64_t Loop::status_of(const LoopState &s) {

@@ -1,10 +1,9 @@
-// Lock detectors and C/N0 window of the loop engine
+// C/N0 window of the loop engine
 //
-// We low-pass the prompt's narrowband difference and power for the PLL lock test, and keep a
-// window of prompt envelopes for the C/N0 estimate. The window stores its first envelope and
-// the sums of the later ones' deviations from it and of their squares, so the noise term never
-// comes from a difference of two large sums. A full window is evaluated on the MAC and the
-// logarithm unit early in the next full update, and that update opens the next window.
+// We keep a window of prompt envelopes for the C/N0 estimate. The window stores its first
+// envelope and the sums of the later ones' deviations from it and of their squares, so the noise
+// term never comes from a difference of two large sums. A full window is evaluated on the MAC
+// and the logarithm unit early in the next full update, and that update opens the next window.
 module mgb_loop_power
   import mgb_pkg::*;
   import mgb_loop_pkg::*;
@@ -29,6 +28,8 @@ module mgb_loop_power
     input loop_profile_fields_t                     profile_i,
     input loop_power_t                              power_i,
     input logic                                     code_lock_i,
+    input logic signed [31:0]                       filtered_power_i,
+    input logic signed [31:0]                       filtered_difference_i,
 
     // MAC operands and results
     input  logic signed [  AccumWidth-1:0] mac_result_i,
@@ -36,11 +37,8 @@ module mgb_loop_power
     output logic signed [OperandWidth-1:0] mean_deviation_o,
     output logic signed [OperandWidth-1:0] mean_o,
     output logic signed [  AccumWidth-1:0] mean_square_o,
-    output logic signed [            31:0] filtered_power_o,
-    output logic signed [            31:0] filtered_difference_o,
 
     // New state
-    output logic                         pll_lock_o,
     output logic                         window_end_o,
     output logic        [LevelWidth-1:0] cn0_o,
     output logic                         code_lock_o,
@@ -149,52 +147,11 @@ module mgb_loop_power
     end
   end
 
-  // Lock filters
-  logic signed [AccumWidth-1:0] power_q;
-  logic signed [AccumWidth-1:0] difference_q;
-  logic signed [32:0] power_change_q;
-  logic signed [32:0] difference_change_q;
-  logic signed [31:0] filtered_power_q;
-  logic signed [31:0] filtered_difference_q;
-
-  always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepPower + MacLatency) begin
-      power_q <= mac_result_i;
-    end
-    if (run_i && step_i == StepDifference + MacLatency) begin
-      difference_q <= mac_result_i;
-      power_change_q <= 33'($signed(power_q[31:0])) - 33'($signed(power_i.filtered_power));
-    end
-    if (run_i && step_i == StepLockPower) begin
-      filtered_power_q <= power_i.filtered_power + 32'(power_change_q >>> profile_i.lock_shift);
-      difference_change_q <= 33'($signed(
-          difference_q[31:0]
-      )) - 33'($signed(
-          power_i.filtered_difference
-      ));
-    end
-    if (run_i && step_i == StepLockDifference) begin
-      filtered_difference_q <= power_i.filtered_difference +
-          32'(difference_change_q >>> profile_i.lock_shift);
-    end
-  end
-
   // Window operands of the MAC
   assign deviation_o = deviation_q;
   assign mean_deviation_o = mean_deviation_q;
   assign mean_o = mean_q;
   assign mean_square_o = AccumWidth'(mean_square_q);
-  assign filtered_power_o = filtered_power_q;
-  assign filtered_difference_o = filtered_difference_q;
-
-  // PLL lock
-  logic pll_lock_q;
-
-  always_ff @(posedge clk_i) begin
-    if (run_i && step_i == StepLock + MacLatency) begin
-      pll_lock_q <= !mac_result_i[AccumWidth-1];
-    end
-  end
 
   // Noise and signal powers go to the logarithm as they leave the MAC, clamped to one
   logic log_valid;
@@ -291,7 +248,6 @@ module mgb_loop_power
     end
   end
 
-  assign pll_lock_o = pll_lock_q;
   assign window_end_o = full_q;
   assign cn0_o = cn0_clamped;
   assign code_lock_o = code_lock;
@@ -315,15 +271,13 @@ module mgb_loop_power
       power_o.single = single_q;
     end
     if (!short_i) begin
-      power_o.filtered_power = filtered_power_q;
-      power_o.filtered_difference = filtered_difference_q;
+      power_o.filtered_power = filtered_power_i;
+      power_o.filtered_difference = filtered_difference_i;
     end
   end
 
   logic unused;
-  assign unused = ^{log_out_valid, log_zero, log_tag, profile_i, power_q[AccumWidth-1:32],
-                    difference_q[AccumWidth-1:32],
-                    offset_index[IntCountWidth-1:5]};
+  assign unused = ^{log_out_valid, log_zero, log_tag, profile_i, offset_index[IntCountWidth-1:5]};
 
 `ifndef SYNTHESIS
   // Assertions
@@ -335,9 +289,6 @@ module mgb_loop_power
                    log_out_valid && log_tag == 8'(StepLogNoise));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepWindowSum |-> count_q != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   run_i && step_i == StepDifference + MacLatency |->
-                   power_q >= 0 && power_q < (64'sd1 <<< 31));
   // The CORDIC gain keeps the prompt envelope below 2^24
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    run_i && step_i == StepWindow |->

@@ -201,17 +201,18 @@ in `doc/test_plan.rst`.
   This is the final figure after the attempts that the acquisition
   document describes. `make acq` detects 96 of 100.
 - Faults found by the review of the pull-in, C/N0 and ranking changes
-  (design review P1 to P18), apart from the C/N0 ones P2, P3, P4 and P10,
-  are not fixed yet. The main ones: a
-  third-order channel with long integrations on a Doppler ramp can lose
-  lock when the bit-edge search starts, because the acceleration state is
-  not rescaled (P1), and an aborted search leaves a 20-period channel off
-  the bit grid, where it does not relock. Below about 32 dB-Hz the search
-  keeps aborting (P6), and since a C/N0 window takes integrations of `N`
-  periods only after bit sync, such a channel gets a C/N0 estimate only
-  from the search's own one-period windows. The loop-engine document's
-  issue schedule names a MAC result one cycle before it leaves the MAC
-  (P9).
+  (design review P1 to P18): P1 to P14 are fixed apart from P10's
+  remaining delay below, and the others are open.
+- The bit-edge search runs the carrier loop on one-period integrations,
+  whose Costas discriminator is weak below about 33 dB-Hz. With
+  `N = 20` the `tb_loop` test `search_lock` reaches sync at 30 dB-Hz
+  only after 1,621 dumps, and keeping the search on one-period
+  integrations through a loss of lock let the loop hang near a quarter
+  cycle at 33 dB-Hz, which is why a search is given up on a loss of lock.
+  A C/N0 window takes integrations of `N` periods only after bit sync, so
+  until then a channel with `N > 1` reports C/N0 only from the search's
+  own one-period windows (256 ms of search for `cn0_window = 5` with
+  `cn0_extend`).
 - `cn0_short` fails, kept in the suite and listed in
   `dv/tb_top/known_failures.txt`: the mean C/N0 error is -1.44 dB over 9
   windows at 45 dB-Hz with 4 ms integrations and +0.90 dB over 39 windows
