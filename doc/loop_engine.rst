@@ -341,21 +341,22 @@ lock flag or C/N0 estimate. It:
 Lock detectors
 --------------
 
-**Powers.** A full update forms the prompt's powers, which the C/N0
+**Powers.** A full update forms the prompt's power, which the C/N0
 estimate uses,
 
 * ``II = MAC(iP, iP, 16, 0)``
 * ``NBP = MAC(qP, qP, 16, II)`` (about ``(I^2 + Q^2) / 2^16``)
-* ``NBD = MAC(qP, -qP, 16, II)`` (about ``(I^2 - Q^2) / 2^16``)
 
-and the same powers of its lock operands ``(iK, qK)``:
+and the narrowband power and difference of its lock operands
+``(iK, qK)``:
 
 * ``KI = MAC(iK, iK, 16, 0)`` and ``KQ = MAC(qK, qK, 16, 0)``
-* ``LP = KI + KQ`` and ``LD = KI - KQ``
+* ``LP = KI + KQ`` (about ``(I^2 + Q^2) / 2^16``) and ``LD = KI - KQ``
+  (about ``(I^2 - Q^2) / 2^16``)
 
 On an update of ``N`` periods the lock operands are the prompt, so
-``LP = NBP`` and ``LD = NBD``. During the edge search they sum the prompts
-of ``N`` periods (see below). A lock test filters the two powers with the
+``LP = NBP``. During the edge search they sum the prompts of ``N``
+periods (see below). A lock test filters the two powers with the
 profile's ``lock_shift`` (0 to 7) as 32-bit signed values:
 
 ``FP' = FP + ((LP - FP) >>> lock_shift)`` and
@@ -879,7 +880,6 @@ Cycle  CORDIC               MAC                           Other
 9                           ``NBP``
 6                                                         lock group sums
 7                                                         lock operands
-10                          ``NBD``
 13                          ``KI``                        normalize ``CROSS``, ``DOT``
 14                          ``KQ``
 15     frequency ``eF``

@@ -233,7 +233,6 @@ module mgb_loop_datapath
   tag_t mac_tag;
 
   // Filter results
-  accum_t power_i_q;
   logic [CarrierRateWidth-1:0] carrier_rate_q;
   logic signed [CarrierRateWidth:0] carrier_change_q;
   accum_t integral_q;
@@ -346,10 +345,6 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_c = mac_result;
         end
-        StepDifference: begin
-          mac_valid = 1'b1;
-          mac_c = power_i_q;
-        end
         StepLockSquareI: begin
           mac_valid = 1'b1;
         end
@@ -448,11 +443,6 @@ module mgb_loop_datapath
         StepPower - 6'd1: begin
           next_a = operand_t'(scaled_prompt_q);
           next_b = operand_t'(scaled_prompt_q);
-          next_shift = 6'd16;
-        end
-        StepDifference - 6'd1: begin
-          next_a = operand_t'(scaled_prompt_q);
-          next_b = -operand_t'(scaled_prompt_q);
           next_shift = 6'd16;
         end
         StepLockSquareI - 6'd1: begin
@@ -600,7 +590,6 @@ module mgb_loop_datapath
   always_ff @(posedge clk_i) begin
     if (active) begin
       unique case (step_i)
-        StepPowerI + MacLatency: power_i_q <= mac_result;
         StepCarrier + MacLatency: begin
           carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
           carrier_change_q <= (CarrierRateWidth + 1)'($signed(
@@ -688,7 +677,7 @@ module mgb_loop_datapath
   // ACC in the scale of the next integration, short or N periods, set once the command is known
   accum_t acceleration_rescaled_q;
   accum_t acceleration_new;
-  logic next_short;
+  logic   next_short;
 
   assign acceleration_new = short_i ? filter_q.acceleration : acceleration_q;
   assign next_short = !short_i && command_align &&
@@ -715,7 +704,7 @@ module mgb_loop_datapath
     filter_next = filter_q;
     filter_next.acceleration = acceleration_rescaled_q;
     if (!short_i) begin
-      filter_next.velocity = velocity_q;
+      filter_next.velocity  = velocity_q;
       filter_next.code_base = mac_result;
     end
 

@@ -17,22 +17,22 @@ module mgb_loop_lock
     input logic [StepWidth-1:0] step_i,
 
     // Dump, profile and stored state
-    input logic                                short_i,
-    input logic                                short_length_i,
-    input logic        [IntCountWidth-1:0]     length_i,
-    input logic        [IntCountWidth-1:0]     int_periods_i,
-    input logic signed [  PromptWidth-1:0]     prompt_i_i,
-    input logic signed [  PromptWidth-1:0]     prompt_q_i,
-    input logic signed [GroupSumWidth-1:0]     group_i_i,
-    input logic signed [GroupSumWidth-1:0]     group_q_i,
-    input logic        [GroupLengthWidth-1:0]  group_length_i,
-    input logic signed [                 31:0] filtered_power_i,
-    input logic signed [                 31:0] filtered_difference_i,
-    input logic                                pll_lock_i,
-    input logic        [                  2:0] lock_shift_i,
+    input logic                               short_i,
+    input logic                               short_length_i,
+    input logic        [   IntCountWidth-1:0] length_i,
+    input logic        [   IntCountWidth-1:0] int_periods_i,
+    input logic signed [     PromptWidth-1:0] prompt_i_i,
+    input logic signed [     PromptWidth-1:0] prompt_q_i,
+    input logic signed [   GroupSumWidth-1:0] group_i_i,
+    input logic signed [   GroupSumWidth-1:0] group_q_i,
+    input logic        [GroupLengthWidth-1:0] group_length_i,
+    input logic signed [                31:0] filtered_power_i,
+    input logic signed [                31:0] filtered_difference_i,
+    input logic                               pll_lock_i,
+    input logic        [                 2:0] lock_shift_i,
 
     // MAC operands and results
-    input  logic signed [AccumWidth-1:0] mac_result_i,
+    input  logic signed [ AccumWidth-1:0] mac_result_i,
     output logic signed [PromptWidth-1:0] operand_i_o,
     output logic signed [PromptWidth-1:0] operand_q_o,
 
@@ -40,8 +40,8 @@ module mgb_loop_lock
     output logic signed [                31:0] filtered_power_o,
     output logic signed [                31:0] filtered_difference_o,
     output logic                               pll_lock_o,
-    output logic signed [ GroupSumWidth-1:0]   group_i_o,
-    output logic signed [ GroupSumWidth-1:0]   group_q_o,
+    output logic signed [   GroupSumWidth-1:0] group_i_o,
+    output logic signed [   GroupSumWidth-1:0] group_q_o,
     output logic        [GroupLengthWidth-1:0] group_length_o
 );
 
@@ -70,8 +70,7 @@ module mgb_loop_lock
   logic signed [PromptWidth-1:0] operand_i_q;
   logic signed [PromptWidth-1:0] operand_q_q;
 
-  assign complete = !short_length_i ||
-      (sum_length_q >= (IntCountWidth + 1)'(int_periods_i));
+  assign complete = !short_length_i || (sum_length_q >= (IntCountWidth + 1)'(int_periods_i));
 
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepLockGroup) begin
@@ -91,7 +90,7 @@ module mgb_loop_lock
   assign operand_q_o = operand_q_q;
 
   // Lock filters, on the squares of the lock operands
-  logic signed [AccumWidth-1:0] square_i_q;
+  logic [31:0] square_i_q;
   logic [31:0] lock_power;
   logic [31:0] lock_difference;
   logic signed [32:0] power_change_q;
@@ -99,12 +98,12 @@ module mgb_loop_lock
   logic signed [31:0] filtered_power_q;
   logic signed [31:0] filtered_difference_q;
 
-  assign lock_power = square_i_q[31:0] + mac_result_i[31:0];
-  assign lock_difference = square_i_q[31:0] - mac_result_i[31:0];
+  assign lock_power = square_i_q + mac_result_i[31:0];
+  assign lock_difference = square_i_q - mac_result_i[31:0];
 
   always_ff @(posedge clk_i) begin
     if (run_i && step_i == StepLockSquareI + MacLatency) begin
-      square_i_q <= mac_result_i;
+      square_i_q <= mac_result_i[31:0];
     end
     if (run_i && step_i == StepLockSquareQ + MacLatency) begin
       power_change_q <= 33'($signed(lock_power)) - 33'(filtered_power_i);

@@ -180,11 +180,11 @@ package mgb_loop_pkg;
 
   // Word 3: transition histogram and lock group
   typedef struct packed {
-    logic [114:0]                        reserved;
-    logic [GroupLengthWidth-1:0]         group_length;
-    logic signed [GroupSumWidth-1:0]     group_q;
-    logic signed [GroupSumWidth-1:0]     group_i;
-    logic [Bins*BinWidth-1:0]            counts;
+    logic [114:0]                    reserved;
+    logic [GroupLengthWidth-1:0]     group_length;
+    logic signed [GroupSumWidth-1:0] group_q;
+    logic signed [GroupSumWidth-1:0] group_i;
+    logic [Bins*BinWidth-1:0]        counts;
   } loop_histogram_t;
 
   // Gain field of a profile

@@ -24,8 +24,8 @@ module mgb_loop_power
     input loop_profile_fields_t                     profile_i,
     input loop_power_t                              power_i,
     input logic                                     code_lock_i,
-    input logic signed [31:0]                       filtered_power_i,
-    input logic signed [31:0]                       filtered_difference_i,
+    input logic signed          [             31:0] filtered_power_i,
+    input logic signed          [             31:0] filtered_difference_i,
 
     // MAC operands and results
     input  logic signed [  AccumWidth-1:0] mac_result_i,
