@@ -329,8 +329,9 @@ lock flag or C/N0 estimate. It:
 * clears the stored prompt's valid bit and keeps the FLL window (``SC``,
   ``SD`` and ``J``), so the next full update is a PLL-only update
   (``eF = 0``) that adds no pair and stores a fresh FLL reference;
-* rescales ``ACC`` when its integration is short (see `Gains of short
-  integrations`_), because the next integration is ``N`` periods long;
+* rescales ``ACC`` when its integration is short, because the next
+  integration is ``N`` periods long (see the gains of short
+  integrations under `Bit synchronization and data bits`_);
 * stores the period index and advances or resets the bit position as any
   dump does;
 * restarts the C/N0 window (sums and count to zero);
@@ -558,7 +559,7 @@ quarter cycle for hundreds of milliseconds, while the ``N``-period loop
 pulls the phase back in. The lock test on ``N``-period groups (see
 `Lock detectors`_) gives the search up only when the carrier is really
 lost, not on the noise of one-period powers. ``ACC`` is rescaled at the
-return to ``N`` periods (see `Gains of short integrations`_), so a
+return to ``N`` periods (see the gains of short integrations below), so a
 third-order loop on a Doppler ramp comes back with the ramp it had.
 
 **Histogram.** Twenty 4-bit bins count sign changes of the prompt I
