@@ -676,7 +676,7 @@ module mgb_loop_datapath
   // ACC in the scale of the next integration, short or N periods, set once the command is known
   accum_t acceleration_rescaled_q;
   accum_t acceleration_new;
-  logic next_short;
+  logic   next_short;
 
   assign acceleration_new = short_i ? filter_q.acceleration : acceleration_q;
   assign next_short = !short_i && command_align &&
@@ -703,7 +703,7 @@ module mgb_loop_datapath
     filter_next = filter_q;
     filter_next.acceleration = acceleration_rescaled_q;
     if (!short_i) begin
-      filter_next.velocity = velocity_q;
+      filter_next.velocity  = velocity_q;
       filter_next.code_base = mac_result;
     end
 
