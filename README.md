@@ -150,7 +150,7 @@ Python 3 with NumPy.
 | PLL and DLL jitter on the current loop engine | ratio 1.093 (statistical error 1.6 %) and 1.114 (3.5 %) | within 20 % | `make loop-model SEED=22` (the reference model, which is bit-exact with the engine, with the front-end model) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order) | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
 | The same over the full grid of starts | 30 of 30 cases within the bound, worst 446 ms (second order) and 1,372 ms (third order) | as above | `make loop-model SEED=22` |
-| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 56 of 60 cases within the bound, worst mean error -1.58 dB at 30 dB-Hz (bound 2.28 dB) and +0.90 dB from 35 dB-Hz up (bound 1.37 dB); the other 4 close no window (no bit sync) | the loop engine document's bound, every case | `make loop-model SEED=22` |
+| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 59 of 60 cases within the bound, worst mean error -1.58 dB at 30 dB-Hz (bound 2.28 dB) and +0.80 dB from 35 dB-Hz up (bound 1.37 dB); the other (20 ms, dynamic, 35 dB-Hz) closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model | at least 95 | `make acq` (`acq_detect`) |
 | Modeled detection at 40 dB-Hz | 97.8 % (standard error 0.46 %) on the seeds the ranking value was chosen on, 96.75 % (0.89 %) on 400 held-out trials | at least 98 % | `make acq-peaks` (acquisition document) |
@@ -221,14 +221,12 @@ in `doc/test_plan.rst`.
   the old tables and window lengths and needs the new ones from the
   loop-engine document. The top-level sweeps `make cn0-sweep` and
   `make pull-in-sweep` were not run. On the model
-  (`make loop-model SEED=22`) 56 of 60 C/N0 cases meet the bound, the
-  worst bias being -1.58 dB at 30 dB-Hz (limit 2.28 dB) and +0.90 dB from
-  35 dB-Hz up (limit 1.37 dB). The other four close no window because
-  their channels never reach bit sync: 2 ms static at 30 dB-Hz, where the
-  PLL lock flag flickers and every switch to the search's one-period
-  integrations drops it again, and 20 ms dynamic at 30, 35 and 45 dB-Hz,
-  where the phase error drifts to a quarter cycle and the PLL lock flag
-  stays clear.
+  (`make loop-model SEED=22`) 59 of 60 C/N0 cases meet the bound, the
+  worst mean error being -1.58 dB at 30 dB-Hz (limit 2.28 dB) and
+  +0.80 dB from 35 dB-Hz up (limit 1.37 dB). The other one, 20 ms with
+  dynamic Doppler at 35 dB-Hz, closes no window because the channel never
+  reaches PLL lock or bit sync: its carrier loop falls behind the 6 Hz/s
+  ramp, by 25 Hz after 6.5 s.
 - A profile's new bit `cn0_extend` lengthens the C/N0 window for short
   integrations (256 updates at 1 ms for `cn0_window = 5`), and the
   specification's bound holds with it set. The worked example sets it, so
