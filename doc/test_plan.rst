@@ -110,6 +110,20 @@ fll_normalize        cross and dot products equal to ``-2^n``, where the
 profile_writes       single-word writes to profiles that no channel uses,
                      during traffic, then two channels moved to other
                      profiles by loop-inits
+fll_windows          the FLL window across one invalid dump in five, a
+                     window field of 1 (four pairs), and a window lowered
+                     while one is open (it ends at the next pair)
+bit_profiles         ``N = 3`` with ``Nb = 20`` neither searches nor syncs,
+                     and with ``N = 4`` the dump that declares sync with its
+                     lock flag clear realigns and the bits complete
+search_ramp          third-order PLL, ``N = 20``, 5 Hz/s at 40 dB-Hz: the
+                     phase stays within 0.1 cycle through the edge search,
+                     and after a quarter-cycle phase step in the search the
+                     channel relocks on 20-period integrations and syncs
+search_lock          lock groups in the edge search: the flag stays set at
+                     40 dB-Hz with tap shift 5 and clears for a carrier 35
+                     degrees off, and at 30 and 33 dB-Hz the search is given
+                     up at most four times before sync
 random_seed1..3      random channels, profiles, visit kinds, gaps and
                      backpressure
 ===================  =========================================================
