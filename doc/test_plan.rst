@@ -124,6 +124,11 @@ search_lock          lock groups in the edge search: the flag stays set at
                      40 dB-Hz with tap shift 5 and clears for a carrier 35
                      degrees off, and at 30 and 33 dB-Hz the search is given
                      up at most four times before sync
+cn0_windows          C/N0 windows with ``cn0_extend``: ``N = 20`` at tap
+                     shift 5 and 50 dB-Hz (mean and spread of 8 windows),
+                     ``N = 1`` at 30 dB-Hz, and ``N = 4`` with a long edge
+                     search, whose first estimates come from one-period
+                     windows; every window within the specification's range
 random_seed1..3      random channels, profiles, visit kinds, gaps and
                      backpressure
 ===================  =========================================================
