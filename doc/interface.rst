@@ -331,7 +331,8 @@ Word  Bits    Field            Meaning
                                ``int_periods`` does not divide it gets no
                                bit synchronization.
 4     11:8    sync_threshold   histogram count that decides bit sync
-4     14:12   cn0_window       log2 of the C/N0 window in loop updates
+4     14:12   cn0_window       log2 of the C/N0 window in loop updates, before
+                               the extension of ``cn0_extend``
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
 4     24      fll_wide         FLL angle over the whole cycle
@@ -339,6 +340,8 @@ Word  Bits    Field            Meaning
 4     28:26   fll_window       log2 of the FLL window in update pairs, 0, 2, 3
                                or 4. A write of 1 acts as 2, one of 5 to 7
                                as 4.
+4     29      cn0_extend       C/N0 window longer for integrations of fewer
+                               than 8 periods
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB
