@@ -214,12 +214,15 @@ in `doc/test_plan.rst`.
   own one-period windows (256 ms of search for `cn0_window = 5` with
   `cn0_extend`).
 - `cn0_short` fails, kept in the suite and listed in
-  `dv/tb_top/known_failures.txt`: the mean C/N0 error is -1.44 dB over 9
-  windows at 45 dB-Hz with 4 ms integrations and +0.90 dB over 39 windows
-  at 50 dB-Hz with 1 ms, past the specified bias bound. These figures
-  are from the estimator before its window rework; the test still holds
-  the old tables and window lengths and needs the new ones from the
-  loop-engine document. The top-level sweeps `make cn0-sweep` and
+  `dv/tb_top/known_failures.txt`. It writes profiles without
+  `cn0_extend`, so its windows hold 32 updates, and checks the old
+  tables. On the reworked estimator the 30 dB-Hz channel with 2 ms
+  integrations reads 0 in 2 of 8 windows (mean error -6.95 dB, bound
+  4.61 dB), and the other four channels are within their bounds: 45 dB-Hz
+  at 4 ms reads -1.34 dB over 10 windows (bound 1.38 dB) and 50 dB-Hz at
+  1 ms +0.38 dB over 39 windows (bound 0.83 dB), where the estimator
+  before the rework read -1.44 and +0.90 dB. The test needs `cn0_extend`
+  and the tables of the loop-engine document. The top-level sweeps `make cn0-sweep` and
   `make pull-in-sweep` were not run. On the model
   (`make loop-model SEED=22`) 59 of 60 C/N0 cases meet the bound, the
   worst mean error being -1.58 dB at 30 dB-Hz (limit 2.28 dB) and
