@@ -782,6 +782,15 @@ module mgb_loop_datapath
                    active && step_i == StepNoise + MacLatency |->
                    mac_out_valid && mac_tag == 8'(StepNoise));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepLockSquareI + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepLockSquareI));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepLockSquareQ + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepLockSquareQ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepLock + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepLock));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == StepCommand |-> mac_out_valid && mac_tag == 8'(StepCode));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == StepBase + MacLatency |->
