@@ -222,7 +222,13 @@ in `doc/test_plan.rst`.
   at 4 ms reads -1.34 dB over 10 windows (bound 1.38 dB) and 50 dB-Hz at
   1 ms +0.38 dB over 39 windows (bound 0.83 dB), where the estimator
   before the rework read -1.44 and +0.90 dB. The test needs `cn0_extend`
-  and the tables of the loop-engine document. The top-level sweeps `make cn0-sweep` and
+  and the tables of the loop-engine document. Its 45 dB-Hz satellite
+  sits exactly 4 kHz from the 50 dB-Hz one, where the C/A
+  cross-correlation does not average out: on the model with the same
+  Dopplers (4 ms, 19 windows, seed 22) that channel reads -1.14 dB, and
+  +0.14 dB with the strong satellite moved by 370 Hz. The estimate
+  counts that interference as noise, while the test's truth counts the
+  other satellites as white noise. The top-level sweeps `make cn0-sweep` and
   `make pull-in-sweep` were not run. On the model
   (`make loop-model SEED=22`) 59 of 60 C/N0 cases meet the bound, the
   worst mean error being -1.58 dB at 30 dB-Hz (limit 2.28 dB) and
