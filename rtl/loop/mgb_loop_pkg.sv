@@ -11,6 +11,8 @@ package mgb_loop_pkg;
   localparam int unsigned StateWordWidth = 256;
   localparam int unsigned FllSumWidth = 50;
   localparam int unsigned FllCountWidth = 5;
+  localparam int unsigned GroupSumWidth = 28;
+  localparam int unsigned GroupLengthWidth = 5;
 
   // Unit latencies
   localparam logic [StepWidth-1:0] CordicLatency = 6'd17;
@@ -40,21 +42,21 @@ package mgb_loop_pkg;
   // MAC issue
   localparam logic [StepWidth-1:0] StepCross1 = 6'd3;
   localparam logic [StepWidth-1:0] StepDot1 = 6'd4;
-  localparam logic [StepWidth-1:0] StepPowerI = 6'd5;
   localparam logic [StepWidth-1:0] StepCross = 6'd7;
   localparam logic [StepWidth-1:0] StepDot = 6'd8;
-  localparam logic [StepWidth-1:0] StepPower = 6'd9;
-  localparam logic [StepWidth-1:0] StepDifference = 6'd10;
-  localparam logic [StepWidth-1:0] StepLock = 6'd17;
+  localparam logic [StepWidth-1:0] StepNoise = 6'd11;
+  localparam logic [StepWidth-1:0] StepVariance = 6'd12;
+  localparam logic [StepWidth-1:0] StepLockSquareI = 6'd13;
+  localparam logic [StepWidth-1:0] StepLockSquareQ = 6'd14;
+  localparam logic [StepWidth-1:0] StepSignal = 6'd16;
+  localparam logic [StepWidth-1:0] StepLock = 6'd21;
   localparam logic [StepWidth-1:0] StepCarrier = 6'd22;
-  localparam logic [StepWidth-1:0] StepEnvelopeGain = 6'd23;
+  localparam logic [StepWidth-1:0] StepSquare = 6'd23;
   localparam logic [StepWidth-1:0] StepAcceleration = 6'd24;
   localparam logic [StepWidth-1:0] StepNewton = 6'd25;
   localparam logic [StepWidth-1:0] StepQuotient = 6'd26;
   localparam logic [StepWidth-1:0] StepIntegral = 6'd27;
   localparam logic [StepWidth-1:0] StepAidLow = 6'd28;
-  localparam logic [StepWidth-1:0] StepSignal = 6'd29;
-  localparam logic [StepWidth-1:0] StepNoise = 6'd30;
   localparam logic [StepWidth-1:0] StepDiscriminator = 6'd31;
   localparam logic [StepWidth-1:0] StepAidHigh = 6'd32;
   localparam logic [StepWidth-1:0] StepVelocity = 6'd34;
@@ -67,24 +69,31 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepFllWindow = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityLow = 6'd4;
   localparam logic [StepWidth-1:0] StepVelocityHigh = 6'd5;
-  localparam logic [StepWidth-1:0] StepLockPower = 6'd15;
-  localparam logic [StepWidth-1:0] StepLockDifference = 6'd16;
+  localparam logic [StepWidth-1:0] StepWindowShift = 6'd5;
+  localparam logic [StepWidth-1:0] StepLockGroup = 6'd6;
+  localparam logic [StepWidth-1:0] StepWindowMean = 6'd6;
+  localparam logic [StepWidth-1:0] StepLockOperands = 6'd7;
+  localparam logic [StepWidth-1:0] StepLockFilter = 6'd19;
   localparam logic [StepWidth-1:0] StepWindow = 6'd21;
-  localparam logic [StepWidth-1:0] StepAverage = 6'd22;
+  localparam logic [StepWidth-1:0] StepWindowSum = 6'd22;
+  localparam logic [StepWidth-1:0] StepRescale = 6'd38;
 
   // Bit synchronization
+  localparam logic [StepWidth-1:0] StepBitsPeriod = 6'd4;
+  localparam logic [StepWidth-1:0] StepBitsOn = 6'd5;
   localparam logic [StepWidth-1:0] StepPosition = 6'd6;
   localparam logic [StepWidth-1:0] StepDecide = 6'd7;
   localparam logic [StepWidth-1:0] StepBits = 6'd8;
   localparam logic [StepWidth-1:0] StepRealign = 6'd9;
   localparam logic [StepWidth-1:0] StepRealignCount = 6'd10;
+  localparam logic [StepWidth-1:0] StepRealignFinal = 6'd11;
 
   // Logarithms, straight from the MAC results
-  localparam logic [StepWidth-1:0] StepLogSignal = StepSignal + MacLatency;
   localparam logic [StepWidth-1:0] StepLogNoise = StepNoise + MacLatency;
-  localparam logic [StepWidth-1:0] StepSignalLevel = StepLogSignal + LogLatency;
+  localparam logic [StepWidth-1:0] StepLogSignal = StepSignal + MacLatency;
   localparam logic [StepWidth-1:0] StepNoiseLevel = StepLogNoise + LogLatency;
-  localparam logic [StepWidth-1:0] StepCorrection = StepNoiseLevel + 6'd1;
+  localparam logic [StepWidth-1:0] StepSignalLevel = StepLogSignal + LogLatency;
+  localparam logic [StepWidth-1:0] StepCorrection = StepSignalLevel + 6'd1;
 
   // State writes and the command
   localparam logic [StepWidth-1:0] StepWriteHistogram = 6'd38;
@@ -103,21 +112,10 @@ package mgb_loop_pkg;
   localparam logic [StepWidth-1:0] StepInitHistogram = 6'd3;
   localparam logic [StepWidth-1:0] StepInitLast = 6'd4;
 
-  // C/N0 constants: sqrt(2) over the CORDIC gain in Q24, the window bias in 1/256 dB, and the
-  // ratio where the envelope correction table starts and the log2 of its step, in 1/256 dB
+  // C/N0 constants: the ratio where the envelope correction table starts and the log2 of its
+  // step, in 1/256 dB
   localparam int unsigned CorrectionStart = 320;
   localparam int unsigned CorrectionStepShift = 5;
-  localparam int unsigned EnvelopeGain = 14408027;
-  localparam logic [11:0] WindowBias[8] = '{
-      12'd0,
-      12'd2183,
-      12'd730,
-      12'd315,
-      12'd148,
-      12'd72,
-      12'd35,
-      12'd17
-  };
 
   // State word indices
   localparam logic [1:0] WordFilter = 2'd0;
@@ -161,18 +159,23 @@ package mgb_loop_pkg;
 
   // Word 2: lock filters and C/N0 window
   typedef struct packed {
-    logic [111:0]       reserved;
-    logic [7:0]         count;
-    logic [39:0]        power_sum;
-    logic [31:0]        amplitude_sum;
+    logic [70:0]        reserved;
+    logic               single;
+    logic [10:0]        count;
+    logic [49:0]        square_sum;
+    logic signed [34:0] deviation_sum;
+    logic [23:0]        first_envelope;
     logic signed [31:0] filtered_power;
     logic signed [31:0] filtered_difference;
   } loop_power_t;
 
-  // Word 3: transition histogram
+  // Word 3: transition histogram and lock group
   typedef struct packed {
-    logic [175:0]             reserved;
-    logic [Bins*BinWidth-1:0] counts;
+    logic [114:0]                    reserved;
+    logic [GroupLengthWidth-1:0]     group_length;
+    logic signed [GroupSumWidth-1:0] group_q;
+    logic signed [GroupSumWidth-1:0] group_i;
+    logic [Bins*BinWidth-1:0]        counts;
   } loop_histogram_t;
 
   // Gain field of a profile
@@ -183,6 +186,7 @@ package mgb_loop_pkg;
 
   // Profile fields
   typedef struct packed {
+    logic        cn0_extend;
     logic [2:0]  fll_window;
     logic        fll_gate;
     logic        fll_wide;
@@ -225,10 +229,11 @@ package mgb_loop_pkg;
     fields.fll_wide = profile.word[4][24];
     fields.fll_gate = profile.word[4][25];
     fields.fll_window = profile.word[4][28:26];
+    fields.cn0_extend = profile.word[4][29];
     fields.time_offset = profile.word[5][15:0];
     fields.cn0_threshold = profile.word[5][23:16];
     fields.cn0_hysteresis = profile.word[5][27:24];
-    return fields;
+    decode_profile = fields;
   endfunction
 
 endpackage

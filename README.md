@@ -149,6 +149,7 @@ Python 3 with NumPy.
 | PLL and DLL jitter on the current loop engine | ratio 1.093 (statistical error 1.6 %) and 1.114 (3.5 %) | within 20 % | `make loop-model SEED=22` (the reference model, which is bit-exact with the engine, with the front-end model) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order) | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
 | The same over the full grid of starts | 30 of 30 cases within the bound, worst 446 ms (second order) and 1,372 ms (third order) | as above | `make loop-model SEED=22` |
+| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 59 of 60 cases within the bound, worst mean error -1.58 dB at 30 dB-Hz (bound 2.28 dB) and +0.80 dB from 35 dB-Hz up (bound 1.37 dB); the other (20 ms, dynamic, 35 dB-Hz) closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt, on the ranking stage that was later removed (not rerun, see the known issues) | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model, on the ranking stage that was later removed (not rerun); the modeled rate with cell values is 96.65 % (standard error 0.28 %) | at least 95 | `make acq` (`acq_detect`), `make acq-peaks` |
 | Modeled detection at 40 dB-Hz, cell values | 96.65 % (standard error 0.28 %) on 4,000 held-out trials (seeds 201 to 204) | at least 98 % | `make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000` (acquisition document) |
@@ -199,24 +200,49 @@ in `doc/test_plan.rst`.
   code-phase straddle, Doppler scalloping and data-bit losses, so the
   missing margin lies in the search grid and the data bits.
 - Faults found by the review of the pull-in, C/N0 and ranking changes
-  (design review P1 to P14) are not fixed yet. The main ones: a
-  third-order channel with long integrations on a Doppler ramp can lose
-  lock when the bit-edge search starts, because the acceleration state is
-  not rescaled (P1), and an aborted search leaves a 20-period channel off
-  the bit grid, where it does not relock. The C/N0 estimate can read 2 to
-  6 dB high at 50 dB-Hz with 20 ms integrations (P2). At 30 dB-Hz and 1 ms
-  one window of 32 updates has a bias of -3.3 dB and a spread of 10.3 dB
-  (P3), and below about 32 dB-Hz the search keeps aborting, so from 4 ms
-  up no C/N0 window closes (P6). The window takes no search dumps, so
-  C/N0 stays 0 from a commit until bit sync plus a whole window (P10). The
-  loop-engine document's issue schedule names a MAC result one cycle
-  before it leaves the MAC (P9).
+  (design review P1 to P18) are fixed, apart from P10's remaining delay
+  below.
+- The bit-edge search runs the carrier loop on one-period integrations,
+  whose Costas discriminator is weak below about 33 dB-Hz. With
+  `N = 20` the `tb_loop` test `search_lock` reaches sync at 30 dB-Hz
+  only after 1,621 dumps, and keeping the search on one-period
+  integrations through a loss of lock let the loop hang near a quarter
+  cycle at 33 dB-Hz, which is why a search is given up on a loss of lock.
+  A C/N0 window takes integrations of `N` periods only after bit sync, so
+  until then a channel with `N > 1` reports C/N0 only from the search's
+  own one-period windows (256 ms of search for `cn0_window = 5` with
+  `cn0_extend`).
 - `cn0_short` fails, kept in the suite and listed in
-  `dv/tb_top/known_failures.txt`: the mean C/N0 error is -1.44 dB over 9
-  windows at 45 dB-Hz with 4 ms integrations and +0.90 dB over 39 windows
-  at 50 dB-Hz with 1 ms, past the specified bias bound. The top-level
-  sweeps `make cn0-sweep` and `make pull-in-sweep` were not run. On the
-  model (`make loop-model SEED=22`) 50 of 60 C/N0 cases meet the bound.
+  `dv/tb_top/known_failures.txt`. It writes profiles without
+  `cn0_extend`, so its windows hold 32 updates, and checks the old
+  tables. On the reworked estimator the 30 dB-Hz channel with 2 ms
+  integrations reads 0 in 2 of 8 windows (mean error -6.95 dB, bound
+  4.61 dB), and the other four channels are within their bounds: 45 dB-Hz
+  at 4 ms reads -1.34 dB over 10 windows (bound 1.38 dB) and 50 dB-Hz at
+  1 ms +0.38 dB over 39 windows (bound 0.83 dB), where the estimator
+  before the rework read -1.44 and +0.90 dB. The test needs `cn0_extend`
+  and the tables of the loop-engine document. Its 45 dB-Hz satellite
+  sits exactly 4 kHz from the 50 dB-Hz one, where the C/A
+  cross-correlation does not average out: on the model with the same
+  Dopplers (4 ms, 19 windows, seed 22) that channel reads -1.14 dB, and
+  +0.14 dB with the strong satellite moved by 370 Hz. The estimate
+  counts that interference as noise, while the test's truth counts the
+  other satellites as white noise. The top-level sweeps `make cn0-sweep` and
+  `make pull-in-sweep` were not run. On the model
+  (`make loop-model SEED=22`) 59 of 60 C/N0 cases meet the bound, the
+  worst mean error being -1.58 dB at 30 dB-Hz (limit 2.28 dB) and
+  +0.80 dB from 35 dB-Hz up (limit 1.37 dB). The other one, 20 ms with
+  dynamic Doppler at 35 dB-Hz, closes no window because the channel never
+  reaches PLL lock or bit sync: its carrier loop falls behind the 6 Hz/s
+  ramp, by 25 Hz after 6.5 s.
+- A profile's new bit `cn0_extend` lengthens the C/N0 window for short
+  integrations (256 updates at 1 ms for `cn0_window = 5`), and the
+  specification's bound holds with it set. The worked example sets it, so
+  its word 4 reads 0x209A58A0 (0x2F9A58A0 for pull-in). The top-level
+  check of the worked example still expects the old words, and the
+  top-level C/N0 tests still write profiles without the bit and hold the
+  old tables, so both fail until they follow the loop-engine document.
+  The top-level tests were not run on the reworked estimator.
 - `make jitter` ran end to end only on the loop engine before its C/N0,
   realignment and FLL changes. On the current engine the jitter figures
   come from the reference model and from the short CI test `jitter_short`
