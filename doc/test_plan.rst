@@ -25,7 +25,11 @@ tb_crossing    The sample crossing and the handshake: random clock ratios in
                alone in mid-traffic and an access in the first cycle after.
 tb_regs        Every macro of ``sw/include/mgb_regs.h`` against the package
                constants and against the host unit driven through the
-               header's own offsets.
+               header's own offsets. Before the bench, a script compares
+               the header with the register map tables of the interface
+               document: every register address at every index and every
+               field's position and width, and every header address and
+               profile field must be in the tables.
 tb_plant       The testbench's own front-end model, AXI4-Lite BFM and AXI4
                memory model, before they are trusted at the top level.
 model          The reference model alone: sine table, C/A codes, reloads,

@@ -1,4 +1,5 @@
-# Register header check: mgb_regs.h against the packages, the interface tables and mgb_host
+# Register header check: mgb_regs.h against the packages, the interface tables and mgb_host,
+# and against the register map of the interface document
 
 ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD_DIR ?= $(ROOT)/build/tb_regs
@@ -40,8 +41,10 @@ SOURCES := \
 
 test: build run
 
+# The header against the interface document's register map first, then the bench
 run:
 	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
+	python3 $(ROOT)/dv/tb_regs/check_interface.py --header $(HEADER) --document $(ROOT)/doc/interface.rst
 	$(BUILD_DIR)/tb_regs $(COVERAGE_ARG)
 
 build: $(BUILD_DIR)/tb_regs

@@ -434,7 +434,7 @@ module tb_regs;
   endfunction
 
   // Profile fields of the header and the members the loop engine decodes them into
-  localparam int NumProfileFields = 17;
+  localparam int NumProfileFields = 20;
   localparam string ProfileFields[NumProfileFields] = '{
       "K1",
       "K2",
@@ -450,6 +450,9 @@ module tb_regs;
       "CN0_WINDOW",
       "LOCK_SHIFT",
       "LOCK_FRACTION",
+      "FLL_WIDE",
+      "FLL_GATE",
+      "FLL_WINDOW",
       "T_OFFSET",
       "CN0_THRESHOLD",
       "CN0_HYSTERESIS"
@@ -472,6 +475,9 @@ module tb_regs;
       "CN0_WINDOW": return longint'(fields.cn0_window);
       "LOCK_SHIFT": return longint'(fields.lock_shift);
       "LOCK_FRACTION": return longint'(fields.lock_fraction);
+      "FLL_WIDE": return longint'(fields.fll_wide);
+      "FLL_GATE": return longint'(fields.fll_gate);
+      "FLL_WINDOW": return longint'(fields.fll_window);
       "T_OFFSET": return longint'(fields.time_offset);
       "CN0_THRESHOLD": return longint'(fields.cn0_threshold);
       "CN0_HYSTERESIS": return longint'(fields.cn0_hysteresis);
