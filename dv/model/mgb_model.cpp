@@ -130,6 +130,8 @@ void Model::reset() {
   options_[kOptRestartEvents] = 1;
   options_[kOptLoopEngine] = 0;
   options_[kOptLoopStaleEvent] = 1;
+  options_[kOptChannels] = kChannels;
+  options_[kOptCommitEntries] = kCommitEntries;
   loop_.reset();
   loop_returns_.clear();
   warnings_.clear();
@@ -283,8 +285,9 @@ bool Model::pop(int ring, Record &record) {
 
 int Model::commit(const Commit &request) {
   const int c = request.channel & 63;
+  if (c >= options_[kOptChannels]) return kCommitInvalid;
   if (commit_pending_[c]) return kCommitBusy;
-  if (commit_count_ >= kCommitEntries) return kCommitFull;
+  if (commit_count_ >= options_[kOptCommitEntries]) return kCommitFull;
   const ChanCfg &cfg = request.cfg;
   bool valid = cfg.int_periods != 0 && request.track.int_count != 0 &&
                request.track.int_count <= cfg.int_periods;

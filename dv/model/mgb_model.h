@@ -52,7 +52,9 @@ enum Option {
   kOptCheckClosedForm = 2,   // compare stepped NCOs with closed form
   kOptRestartEvents = 3,     // emit events 3, 6 and 9 at a front-end restart
   kOptLoopEngine = 4,        // pass records through the loop engine and apply its commands
-  kOptLoopStaleEvent = 5     // report a loop command whose generation is stale (event 5)
+  kOptLoopStaleEvent = 5,    // report a loop command whose generation is stale (event 5)
+  kOptChannels = 6,          // channels of the build under test, up to kChannels
+  kOptCommitEntries = 7      // commit entries of the build under test, up to kCommitEntries
 };
 
 struct Signal {

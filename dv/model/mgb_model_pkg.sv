@@ -10,6 +10,8 @@ package mgb_model_pkg;
   localparam int OptRestartEvents = 3;
   localparam int OptLoopEngine = 4;
   localparam int OptLoopStaleEvent = 5;
+  localparam int OptChannels = 6;
+  localparam int OptCommitEntries = 7;
 
   // Commit outcomes at posting
   localparam int CommitOk = 0;

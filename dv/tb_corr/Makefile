@@ -10,6 +10,7 @@ SEED     ?= 1
 COVERAGE_FLAGS ?=
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
+REDUCED_COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/reduced.dat)
 
 RTL := $(ROOT)/rtl/mgb_pkg.sv \
        $(wildcard $(ROOT)/rtl/prim/*.sv) \
@@ -35,17 +36,29 @@ $(BUILD)/Vtb_corr: $(RTL) $(BENCH) $(wildcard $(ROOT)/dv/tb_corr/*.svh) $(CXX_SO
 	verilator $(VERILATOR_FLAGS) --Mdir $(BUILD) -o Vtb_corr \
 	  $(ROOT)/rtl/lint_waivers.vlt $(RTL) $(BENCH) $(CXX_SOURCES)
 
-build: $(BUILD)/Vtb_corr
+# The correlator of the layout, at 16 channels and two commit entries, in a
+# build of its own
+REDUCED := $(ROOT)/syn/units/mgb_correlator_reduced.sv
+
+$(BUILD)/reduced/Vtb_corr: $(RTL) $(REDUCED) $(BENCH) $(wildcard $(ROOT)/dv/tb_corr/*.svh) $(CXX_SOURCES) $(ROOT)/dv/model/mgb_model.h $(ROOT)/dv/model/mgb_model_loop.h
+	mkdir -p $(BUILD)/reduced
+	verilator $(VERILATOR_FLAGS) -DTB_CORR_REDUCED --Mdir $(BUILD)/reduced -o Vtb_corr \
+	  $(ROOT)/rtl/lint_waivers.vlt $(RTL) $(REDUCED) $(BENCH) $(CXX_SOURCES)
+
+build: $(BUILD)/Vtb_corr $(BUILD)/reduced/Vtb_corr
 
 # random initial state in every flop and RAM model; assertion failures are
 # counted per test instead of stopping the run
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000000
 
-test: $(BUILD)/Vtb_corr run
+test: build run
 
+# The full configuration, then the reduced one, each failing the run on its own
 run:
 	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
 	$(BUILD)/Vtb_corr $(RUNFLAGS) $(COVERAGE_ARG) $(PLUSARGS)
+	@echo "tb_corr reduced configuration: 16 channels, 2 commit entries"
+	$(BUILD)/reduced/Vtb_corr $(RUNFLAGS) $(REDUCED_COVERAGE_ARG) $(PLUSARGS)
 
 test-long: $(BUILD)/Vtb_corr
 	$(BUILD)/Vtb_corr $(RUNFLAGS) +long $(PLUSARGS)

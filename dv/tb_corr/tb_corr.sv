@@ -6,7 +6,25 @@ module tb_corr;
   import mgb_pkg::*;
   import mgb_model_pkg::*;
 
+  // The reduced build tests the layout's correlator, which has its own
+  // configuration, and checks at time 0 that it matches this one
+`ifdef TB_CORR_REDUCED
+  localparam mgb_cfg_t Cfg = '{
+      NumChannels: 16,
+      NumCommits: 2,
+      RingSlots: MgbDefaultCfg.RingSlots,
+      CdcDepth: MgbDefaultCfg.CdcDepth,
+      RecordQueueDepth: MgbDefaultCfg.RecordQueueDepth,
+      MaxBursts: MgbDefaultCfg.MaxBursts,
+      CodeMemWords: MgbDefaultCfg.CodeMemWords,
+      NumSignals: MgbDefaultCfg.NumSignals,
+      BlockWords: MgbDefaultCfg.BlockWords
+  };
+  `define TB_CORR_CORE u_reduced.u_correlator
+`else
   localparam mgb_cfg_t Cfg = MgbDefaultCfg;
+  `define TB_CORR_CORE u_correlator
+`endif
   localparam int Channels = Cfg.NumChannels;
   localparam int Signals = Cfg.NumSignals;
   localparam int Commits = Cfg.NumCommits;
@@ -98,9 +116,13 @@ module tb_corr;
   assign rec_valid = item_valid && item_ready && item.kind == LoopItemRecord;
   assign rec = item.rec;
 
+`ifdef TB_CORR_REDUCED
+  mgb_correlator_reduced u_reduced (
+`else
   mgb_correlator #(
       .Cfg(Cfg)
   ) u_correlator (
+`endif
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .block_valid_i     (block_valid),
@@ -182,6 +204,12 @@ module tb_corr;
       .cm_acq_rsp_o       (cm_acq_rsp)
   );
 
+`ifdef TB_CORR_REDUCED
+  initial begin
+    if (u_reduced.Cfg != Cfg) $fatal(1, "tb_corr: the reduced correlator's configuration differs");
+  end
+
+`endif
   `include "tb_corr_harness.svh"
 
   // Drivers, checker and tests live in a class, so each becomes its own function

@@ -127,9 +127,9 @@
             running_cfg[c] = commit_waiting_req[c].cfg;
             running_cfg_known[c] = 1'b1;
           end
-          commit_waiting[c] = 1'b0;
+          next_commit(c);
         end
-        EvCommitLate, EvCommitCancelled: commit_waiting[c] = 1'b0;
+        EvCommitLate, EvCommitCancelled: next_commit(c);
         EvLoopMode: begin
           if (!mode_waiting[c]) fail($sformatf("loop-mode event of channel %0d with no change pending", c));
           mode_waiting[c] = 1'b0;
@@ -438,13 +438,14 @@
       cmd_fired.delete();
       commit_fired.delete();
       restart_markers_taken.delete();
-      for (int c = 0; c < Channels; c++) begin
+      for (int c = 0; c < MaxChannels; c++) begin
         last_commit_fire[c] = 0;
         cmd_open[c] = 1'b0;
         visit_block[c] = -1;
         known_disabled[c] = 1'b1;
         commits_outstanding[c] = 0;
         commit_waiting[c] = 1'b0;
+        commit_next_req[c].delete();
         init_open[c] = 1'b0;
         running_cfg_known[c] = 1'b0;
         mode_waiting[c] = 1'b0;
@@ -466,6 +467,12 @@
       commit_fired.push_back(entry);
     endfunction
 
+    // The channel's commit is settled, and the next accepted one, if any, waits
+    function void next_commit(int c);
+      commit_waiting[c] = commit_next_req[c].size() != 0;
+      if (commit_waiting[c]) commit_waiting_req[c] = commit_next_req[c].pop_front();
+    endfunction
+
     function void note_commit_response(mgb_commit_rsp_t rsp);
       fired_req_t entry;
       if (commit_fired.size() == 0) begin
@@ -475,8 +482,12 @@
       entry = commit_fired.pop_front();
       if (!entry.add) return;
       if (rsp.status == RspOk) begin
-        commit_waiting[entry.channel] = 1'b1;
-        commit_waiting_req[entry.channel] = last_commit_req[entry.channel];
+        if (commit_waiting[entry.channel]) begin
+          commit_next_req[entry.channel].push_back(last_commit_req[entry.channel]);
+        end else begin
+          commit_waiting[entry.channel] = 1'b1;
+          commit_waiting_req[entry.channel] = last_commit_req[entry.channel];
+        end
       end
       if (rsp.status == RspOk) commits_outstanding[entry.channel]++;
       else if (commits_outstanding[entry.channel] == 0)
@@ -748,7 +759,9 @@
         for (int c = 0; c < Channels; c++) pending += int'(model.channel(c).commit_pending);
         used = 0;
         for (int e = 0; e < Commits; e++) used += int'(commit_used[e]);
-        if (used == pending && chan_status[channel].commit_pending == v.commit_pending) break;
+        if (used == pending &&
+            (channel >= Channels || chan_status[channel].commit_pending == v.commit_pending))
+          break;
         if (wait_cycles == 50_000) begin
           fail($sformatf(
                "pending commits never agree: %0d entries in use, model %0d; channel %0d %b, model %b",
@@ -771,7 +784,7 @@
       for (int wait_cycles = 0;; wait_cycles++) begin
         v = model.channel(channel);
         // a commit of the channel is in flight when its block is presented but not yet visited
-        if (chan_status[channel].command_pending == v.command_pending &&
+        if ((channel >= Channels || chan_status[channel].command_pending == v.command_pending) &&
             (changed_at[channel] == 0 || changed_at[channel] >= next_block ||
              longint'(block_index) >= longint'(changed_at[channel]) ||
              last_kind == int'(BlockRestart)))
@@ -1155,6 +1168,8 @@
       next_block = 0;
       last_kind  = -1;
       model.reset();
+      model.set_option(OptChannels, Channels);
+      model.set_option(OptCommitEntries, Commits);
       // block-lost events and the restart marker's schedule bit are checked at the top level
       model.set_option(OptBlockLostEvent, 0);
       model.set_option(OptEpochOffEvent, 0);

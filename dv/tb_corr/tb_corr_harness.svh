@@ -57,37 +57,41 @@
   scheduled_cmd_t scheduled_cmds[$];
   int unsigned loop_delay_max = 48;
   bit loop_delay_fixed = 1'b0;
-  int hw_dumps_seen[Channels];
-  int loop_cmds_sent[Channels];
-  longint unsigned loop_cmd_cycle[Channels];
+  // Per-channel state covers every channel number, so that a test may address channels that
+  // the reduced build lacks and see them refused
+  int hw_dumps_seen[MaxChannels];
+  int loop_cmds_sent[MaxChannels];
+  longint unsigned loop_cmd_cycle[MaxChannels];
   logic [31:0] loop_carrier_step = 32'd1000;
   logic [31:0] loop_code_step = 32'd16;
-  bit loop_align[Channels];
-  logic [IntCountWidth-1:0] loop_align_count[Channels];
+  bit loop_align[MaxChannels];
+  logic [IntCountWidth-1:0] loop_align_count[MaxChannels];
   // rates a command has set, to be seen in the channel's first measurement of a later block
   // block of a commit the test has placed, whose visit discards the command instead
-  longint unsigned commit_block[Channels];
-  bit rate_check_open[Channels];
-  longint unsigned rate_check_block[Channels];
-  logic [63:0] rate_check_rates[Channels];
+  longint unsigned commit_block[MaxChannels];
+  bit rate_check_open[MaxChannels];
+  longint unsigned rate_check_block[MaxChannels];
+  logic [63:0] rate_check_rates[MaxChannels];
   int rate_checks_done = 0;
   int align_checks_done = 0;
-  bit align_check_open[Channels];
-  longint unsigned align_check_block[Channels];
-  logic [IntCountWidth-1:0] align_check_count[Channels];
+  bit align_check_open[MaxChannels];
+  longint unsigned align_check_block[MaxChannels];
+  logic [IntCountWidth-1:0] align_check_count[MaxChannels];
 
   // accepted commits awaiting their visit, and the configuration each channel runs on
-  bit commit_waiting[Channels];
-  mgb_commit_req_t commit_waiting_req[Channels];
-  mgb_commit_req_t last_commit_req[Channels];
-  bit init_open[Channels];
-  bit mode_waiting[Channels];
-  bit mode_waiting_hw[Channels];
+  bit commit_waiting[MaxChannels];
+  mgb_commit_req_t commit_waiting_req[MaxChannels];
+  // A commit accepted while the visit of the channel's previous one is still in flight
+  mgb_commit_req_t commit_next_req[MaxChannels][$];
+  mgb_commit_req_t last_commit_req[MaxChannels];
+  bit init_open[MaxChannels];
+  bit mode_waiting[MaxChannels];
+  bit mode_waiting_hw[MaxChannels];
   mgb_mode_req_t last_mode_req;
-  logic [63:0] last_commit_block[Channels];
-  logic [GenerationWidth-1:0] init_generation[Channels];
-  mgb_chan_cfg_t running_cfg[Channels];
-  bit running_cfg_known[Channels];
+  logic [63:0] last_commit_block[MaxChannels];
+  logic [GenerationWidth-1:0] init_generation[MaxChannels];
+  mgb_chan_cfg_t running_cfg[MaxChannels];
+  bit running_cfg_known[MaxChannels];
 
   // ---------------------------------------------------------------- handshake counters
 
@@ -114,7 +118,7 @@
   int error_irq_cycles = 0;
 
   // latest measurement seen per channel, which proves that a visit has started
-  longint unsigned last_meas_index[Channels];
+  longint unsigned last_meas_index[MaxChannels];
 
   // ---------------------------------------------------------------- command accounting
 
@@ -129,18 +133,18 @@
   fired_req_t commit_fired[$];
 
   // last command answered OK per channel that no event has accounted for yet
-  bit cmd_open[Channels];
-  longint unsigned cmd_open_fire[Channels];
-  longint unsigned cmd_open_response[Channels];
+  bit cmd_open[MaxChannels];
+  longint unsigned cmd_open_fire[MaxChannels];
+  longint unsigned cmd_open_response[MaxChannels];
 
   // block and arrival of the first dump or measurement of each channel's latest visit
-  longint visit_block[Channels];
-  longint unsigned visit_first_cycle[Channels];
+  longint visit_block[MaxChannels];
+  longint unsigned visit_first_cycle[MaxChannels];
 
   // channels that records show disabled with no commit accepted since
-  bit known_disabled[Channels];
-  int commits_outstanding[Channels];
-  longint unsigned last_commit_fire[Channels];
+  bit known_disabled[MaxChannels];
+  int commits_outstanding[MaxChannels];
+  longint unsigned last_commit_fire[MaxChannels];
 
   // restart markers taken by the correlator and not yet reported
   longint unsigned restart_markers_taken[$];
@@ -193,7 +197,7 @@
   logic [7:0] constant_sample = 8'h00;
 
   // last commit target per channel, for requests that meet commits in flight
-  longint unsigned changed_at[Channels];
+  longint unsigned changed_at[MaxChannels];
 
   // shadow of the code memory for read-back checks
   logic [31:0] code_shadow[4096];

@@ -131,6 +131,6 @@
 
   // deepest use of the correlator's item buffer, for the report
   always @(posedge clk) begin
-    if (rst_n && int'(u_correlator.buffer_level) > max_buffer_level)
-      max_buffer_level = int'(u_correlator.buffer_level);
+    if (rst_n && int'(`TB_CORR_CORE.buffer_level) > max_buffer_level)
+      max_buffer_level = int'(`TB_CORR_CORE.buffer_level);
   end

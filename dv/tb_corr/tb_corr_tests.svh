@@ -179,13 +179,13 @@
       model.epoch_schedule(1'b1, 5, 512);
       watchdog_limit = 1_500_000;
       run_blocks(2);
-      // eight commits per block, all epochs landing at sample 100 of block 12
-      for (int batch = 0; batch < 8; batch++) begin
-        for (int k = 0; k < 8; k++) begin
+      // a full set of commits per block, all epochs landing at sample 100 of block 12
+      for (int batch = 0; batch < Channels / Commits; batch++) begin
+        for (int k = 0; k < Commits; k++) begin
           entry = k % 3;
           phase_for_epoch(1023, HalfChip, 512 * (12 - next_block) + 100, index, frac);
           commit(make_commit(
-                 batch * 8 + k,
+                 batch * Commits + k,
                  next_block,
                  make_cfg(
                      entry,
@@ -204,7 +204,7 @@
                  rnd(),
                  rnd64(),
                  1,
-                 batch * 8 + k
+                 batch * Commits + k
                  ));
         end
         run_blocks(1);
@@ -227,8 +227,8 @@
         fail("no block intervals measured");
       end else begin
         $display(
-            "  cycles per block with 64 channels: mean %0d, worst %0d over %0d blocks (budget %0d)",
-            sum / intervals.size(), worst, intervals.size(), CycleBudget);
+            "  cycles per block with %0d channels: mean %0d, worst %0d over %0d blocks (budget %0d)",
+            Channels, sum / intervals.size(), worst, intervals.size(), CycleBudget);
         if (worst > CycleBudget)
           fail($sformatf("worst block took %0d cycles, budget %0d", worst, CycleBudget));
       end
@@ -454,12 +454,14 @@
       int order[4] = '{12, 9, 4, 1};
       set_signal(0, ca_signal());
       model.epoch_schedule(1'b1, 4 * 512 + 5, 512);
-      foreach (order[k]) commit(random_commit(order[k], 4, 0, 2));
+      foreach (order[k]) begin
+        if (k < Commits) commit(random_commit(order[k], 4, 0, 2));
+      end
       send_commit(random_commit(9, 5, 0, 2), accepted);
       if (accepted) fail("second pending commit for channel 9 accepted");
-      for (int c = 20; c < 24; c++) commit(random_commit(c, 4, 0, 2));
+      for (int c = 20; c < 16 + Commits; c++) commit(random_commit(c, 4, 0, 2));
       send_commit(random_commit(30, 4, 0, 2), accepted);
-      if (accepted) fail("ninth pending commit accepted");
+      if (accepted) fail($sformatf("commit beyond the %0d entries accepted", Commits));
       settle();
       check_status();
       cancel_commit(20);
@@ -987,6 +989,8 @@
       rst_n   = 1'b0;
       signals = '0;
       model.reset();
+      model.set_option(OptChannels, Channels);
+      model.set_option(OptCommitEntries, Commits);
       model.set_option(OptBlockLostEvent, 0);
       model.set_option(OptEpochOffEvent, 0);
       for (int s = 0; s < 4; s++) slot_busy[s] = 1'b0;
@@ -1258,6 +1262,7 @@
 
     // host commands offered back to back while the correlator handles front-end restarts
     task test_restart_command_race();
+      localparam int ProbeBatch = (Commits < 6) ? Commits : 6;
       int order[$];
       int channels[$];
       int probes[$];
@@ -1270,15 +1275,18 @@
         order.delete();
         for (int j = 0; j < Channels; j++) order.push_back((round * 17 + 7 * j) % Channels);
         channels = order[0:3+round%3];
-        probes = order[8:19];
+        probes = order[8:((Channels > 21) ? 19 : Channels - 2)];
         idle_channel = order[Channels-1];
         model.epoch_schedule(1'b1, 512 * (next_block + 2) + 37 + round, 512);
-        // at most eight commits can be pending
-        foreach (channels[k]) commit(random_commit(channels[k], next_block + 1, 0, 2));
+        // at most Commits commits can be pending
+        foreach (channels[k]) begin
+          commit(random_commit(channels[k], next_block + 1, 0, 2));
+          if (k % Commits == Commits - 1) run_blocks(2);
+        end
         run_blocks(2);
         foreach (probes[k]) begin
           commit(random_commit(probes[k], next_block + 1, 0, 2));
-          if (k % 6 == 5) run_blocks(2);
+          if (k % ProbeBatch == ProbeBatch - 1) run_blocks(2);
         end
         run_blocks(2);
         settle();
@@ -1624,14 +1632,15 @@
       for (int w = 0; w < 64; w++) code_write(w, rnd());
       model.epoch_schedule(1'b1, 512, 512);
       rate = safe_rate(64, 1);
-      for (int batch = 0; batch < 8; batch++) begin
-        for (int k = 0; k < 8; k++) begin
+      for (int batch = 0; batch < Channels / Commits; batch++) begin
+        for (int k = 0; k < Commits; k++) begin
           cfg = make_cfg(0, 1, random_taps(), 0, 0, 0);
           cfg.loop_mode = 1'b1;
-          req = make_commit(batch * 8 + k, next_block + 1, cfg, CodeIndexWidth'(rnd_range(0, 63)),
-                            rnd(), rate - rnd_range(0, 1000), rnd(), rnd64(), 1, 0);
+          req = make_commit(batch * Commits + k, next_block + 1, cfg,
+                            CodeIndexWidth'(rnd_range(0, 63)), rnd(), rate - rnd_range(0, 1000),
+                            rnd(), rnd64(), 1, 0);
           raw_commit(req, ok);
-          if (!ok) fail($sformatf("commit of channel %0d refused", batch * 8 + k));
+          if (!ok) fail($sformatf("commit of channel %0d refused", batch * Commits + k));
         end
         run_blocks(2);
         settle();
@@ -1654,12 +1663,12 @@
         fail("no block intervals measured");
       end else begin
         $display(
-            "  cycles per block with 64 hardware-loop channels: mean %0d, worst %0d over %0d blocks (budget %0d)",
-            sum / intervals, worst, intervals, CycleBudget);
+            "  cycles per block with %0d hardware-loop channels: mean %0d, worst %0d over %0d blocks (budget %0d)",
+            Channels, sum / intervals, worst, intervals, CycleBudget);
         if (worst > CycleBudget)
           fail($sformatf("worst block took %0d cycles, budget %0d", worst, CycleBudget));
       end
-      if (rate_checks_done < 64 * 12)
+      if (rate_checks_done < Channels * 12)
         fail($sformatf("only %0d commands checked in the next block", rate_checks_done));
     endtask
 
@@ -1747,7 +1756,7 @@
       if (optional_lost_events == 0) $display("note: no block-lost events seen at this unit");
       if (optional_epoch_events == 0) $display("note: no epoch-off events seen at this unit");
       $display("item buffer: at most %0d of %0d entries used", max_buffer_level,
-               u_correlator.ItemBufferDepth);
+               `TB_CORR_CORE.ItemBufferDepth);
       $display("%0d passed, %0d failed", total_passed, total_failed);
       tb_exit((total_failed == 0 && total_passed > 0) ? 0 : 1);
     endtask

@@ -10,7 +10,8 @@ module mgb_correlator_reduced
         RecordQueueDepth: MgbDefaultCfg.RecordQueueDepth,
         MaxBursts: MgbDefaultCfg.MaxBursts,
         CodeMemWords: MgbDefaultCfg.CodeMemWords,
-        NumSignals: MgbDefaultCfg.NumSignals
+        NumSignals: MgbDefaultCfg.NumSignals,
+        BlockWords: MgbDefaultCfg.BlockWords
     },
     parameter type block_tag_t = mgb_block_tag_t,
     parameter type ring_req_t = mgb_ring_req_t,
@@ -26,8 +27,8 @@ module mgb_correlator_reduced
     parameter type mode_req_t = mgb_mode_req_t,
     parameter type mode_rsp_t = mgb_mode_rsp_t,
     parameter type loop_item_t = mgb_loop_item_t,
-    localparam int unsigned NumChannels = Cfg.NumChannels,
-    localparam int unsigned NumCommits = Cfg.NumCommits
+    localparam int unsigned Channels = Cfg.NumChannels,
+    localparam int unsigned Commits = Cfg.NumCommits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -76,11 +77,11 @@ module mgb_correlator_reduced
     input  logic                                   stop_i,
     output logic                                   stopped_o,
     output logic                                   busy_o,
-    input  logic             [    NumChannels-1:0] chan_error_clear_i,
-    output mgb_chan_status_t [    NumChannels-1:0] chan_status_o,
-    output logic             [    NumChannels-1:0] chan_enable_o,
-    output logic             [    NumChannels-1:0] chan_error_o,
-    output logic             [     NumCommits-1:0] commit_used_o,
+    input  logic             [       Channels-1:0] chan_error_clear_i,
+    output mgb_chan_status_t [       Channels-1:0] chan_status_o,
+    output logic             [       Channels-1:0] chan_enable_o,
+    output logic             [       Channels-1:0] chan_error_o,
+    output logic             [        Commits-1:0] commit_used_o,
     output logic             [BlockIndexWidth-1:0] block_index_o,
     output logic                                   chan_error_irq_o,
     output logic                                   block_lost_o,
