@@ -16,7 +16,8 @@
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby, FORMAL_JOBS tasks at a time,
 #         and prints each task's result and run time. Every task has its own
-#         time-out, and a task that does not pass fails the target.
+#         time-out, and a task that does not pass (a failure, a time-out or
+#         an undecided proof) fails the target.
 # synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
 #         SYN_DIR, then slow-corner timing of the netlist and a summary.
 # pnr     OpenROAD flow layout of each unit in PNR_UNITS on ASAP7, PNR_JOBS
@@ -78,9 +79,6 @@ BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_f
 
 FORMAL := $(wildcard formal/*.sby)
 FORMAL_JOBS ?= 2
-# FORMAL_OPEN=skip leaves out the tasks of formal/open_tasks.txt, each named
-# with its reason; by default they run and fail the target.
-FORMAL_OPEN ?= run
 
 # With COVERAGE=1 the benches are built with line, branch and
 # cover-property coverage. A bench built one way is not rebuilt the other
@@ -105,7 +103,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim acq-model acq-peaks acq-budget \
+.PHONY: all lint elab test coverage formal formal-task/% mutants synth pnr netlist-sim acq-model acq-peaks acq-budget \
   acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study clean
 
 all: lint test elab
@@ -228,42 +226,35 @@ pull-in-study:
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
+# Each task of each formal/*.sby runs on its own, FORMAL_JOBS at a time, in
+# the order of FORMAL_TASKS: the longest first, then any others.
+FORMAL_ALL := $(foreach sby,$(FORMAL),$(addprefix $(basename $(notdir $(sby)))/, \
+  $(shell sed -n '/^\[tasks\]/,/^$$/p' $(sby) | sed -e '1d' -e '/^$$/d')))
+FORMAL_FIRST := mgb_correlator/visits mgb_ingest/reported mgb_correlator/progress \
+  mgb_cdc_fifo/cover mgb_cdc_fifo/prove
+FORMAL_TASKS ?= $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_ALL))) \
+  $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
+FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+
 formal:
-	@mkdir -p $(BUILD_DIR)/formal; \
-	dir=$(abspath $(BUILD_DIR))/formal; \
-	for sby in $(FORMAL); do \
-	  name=$$(basename $$sby .sby); \
-	  tasks=$$(sed -n '/^\[tasks\]/,/^$$/p' $$sby | sed -e '1d' -e '/^$$/d'); \
-	  run=""; \
-	  for task in $$tasks; do \
-	    reason=$$(sed -n "s/^$$name:$$task //p" formal/open_tasks.txt); \
-	    if [ "$(FORMAL_OPEN)" = skip ] && [ -n "$$reason" ]; then \
-	      echo "OPEN $$name:$$task not run: $$reason"; \
-	    else \
-	      run="$$run $$task"; \
-	    fi; \
-	  done; \
-	  ( start=$$(date +%s); \
-	    cd formal && $(SBY) -f -j $(FORMAL_JOBS) --prefix $$dir/$$name $$name.sby $$run \
-	      > $$dir/$$name.log 2>&1; \
-	    echo "$$? $$(( $$(date +%s) - start ))" > $$dir/$$name.status ) & \
-	done; \
-	wait; \
-	failed=0; \
-	for sby in $(FORMAL); do \
-	  name=$$(basename $$sby .sby); \
-	  log=$$dir/$$name.log; \
-	  read code secs < $$dir/$$name.status || { code=1; secs=0; }; \
-	  if [ "$$code" = 0 ]; then status=PASS; else status=FAIL; failed=$$((failed + 1)); fi; \
-	  echo "$$status $$name ($$secs s, log $(BUILD_DIR)/formal/$$name.log)"; \
-	  awk '/\] summary: Elapsed clock time/ { t = $$NF; gsub(/[()]/, "", t); n = $$3; \
-	      gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); secs[n] = t } \
-	    /\] DONE \(/ { n = $$3; gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); r = $$5; \
-	      gsub(/[(,]/, "", r); result[n] = r; order[++count] = n } \
-	    END { for (i = 1; i <= count; i++) \
-	      printf "  %s %s %s s\n", order[i], result[order[i]], secs[order[i]] }' $$log; \
+	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-task/,$(FORMAL_TASKS)) || true
+	@failed=0; \
+	for entry in $(FORMAL_TASKS); do \
+	  name=$${entry%/*}; task=$${entry#*/}; \
+	  status=$(FORMAL_DIR)/$${name}_$$task.status; \
+	  read code secs < $$status 2> /dev/null || { code=missing; secs=0; }; \
+	  result=$$(sed -n 's/.*\] DONE (\([A-Z]*\), rc=.*/\1/p' $(FORMAL_DIR)/$${name}_$$task.log | tail -n 1); \
+	  if [ "$$code" = 0 ] && [ "$$result" = PASS ]; then verdict=PASS; else verdict=FAIL; failed=$$((failed + 1)); fi; \
+	  echo "$$verdict $$name $$task: $${result:-no result} in $$secs s (log $(BUILD_DIR)/formal/$${name}_$$task.log)"; \
 	done; \
 	test $$failed -eq 0
+
+formal-task/%:
+	@name=$(patsubst %/,%,$(dir $*)); task=$(notdir $*); dir=$(FORMAL_DIR); \
+	start=$$(date +%s); \
+	cd formal && $(SBY) -f --prefix $$dir/$$name $$name.sby $$task > $$dir/$${name}_$$task.log 2>&1; \
+	echo "$$? $$(( $$(date +%s) - start ))" > $$dir/$${name}_$$task.status
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }

@@ -16,13 +16,13 @@ bmc: depth 40
 bmc: timeout 300
 cover: mode cover
 cover: depth 80
-cover: timeout 600
+cover: timeout 300
 multiclock on
 
 [engines]
 prove: abc pdr
 bmc: smtbmc yices
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top mgb_cdc_fifo_formal mgb_sync.sv mgb_reset_sync.sv mgb_cdc_restart.sv mgb_cdc_fifo.sv mgb_cdc_fifo_formal.sv

@@ -10,12 +10,19 @@
 // hardware-loop dump within the specification's 48 cycles.
 module mgb_correlator_formal
   import mgb_pkg::*;
-(
+#(
+    // Block indices of the trace, and the targets of commits and commands,
+    // are eight bits wide and zero above
+    localparam int unsigned SmallBlockWidth = 8,
+    localparam int unsigned Channels = 2,
+    localparam int unsigned Commits = 2
+) (
     input logic clk_i,
     input logic rst_raw_ni,
 
-    input logic           block_valid_i,
-    input mgb_block_tag_t block_i,
+    input logic                                 block_valid_i,
+    input mgb_block_tag_t                       block_free_i,
+    input logic           [SmallBlockWidth-1:0] block_number_i,
 
     input logic          ring_req_ready_i,
     input mgb_ring_rsp_t ring_rsp_i,
@@ -25,24 +32,28 @@ module mgb_correlator_formal
     input mgb_cg_group_t cg_group_i,
     input mgb_code_ctx_t cg_store_i,
 
-    input logic                  commit_req_valid_i,
-    input mgb_commit_req_t       commit_req_i,
-    input logic                  cmd_req_valid_i,
-    input mgb_cmd_req_t          cmd_req_i,
-    input logic                  mode_req_valid_i,
-    input mgb_mode_req_t         mode_req_i,
-    input logic                  stop_i,
-    input logic            [1:0] chan_error_clear_i,
+    input logic                                  commit_req_valid_i,
+    input mgb_commit_req_t                       commit_free_i,
+    input logic            [SmallBlockWidth-1:0] commit_target_i,
+    input logic                                  cmd_req_valid_i,
+    input mgb_cmd_req_t                          cmd_free_i,
+    input logic            [SmallBlockWidth-1:0] cmd_target_i,
+    input logic                                  mode_req_valid_i,
+    input mgb_mode_req_t                         mode_req_i,
+    input logic                                  stop_i,
+    input logic            [       Channels-1:0] chan_error_clear_i,
 
     input logic item_ready_i,
 
     input logic          loop_cmd_valid_i,
-    input mgb_loop_cmd_t loop_cmd_i
+    input mgb_loop_cmd_t loop_cmd_i,
+
+    input logic pick_i
 );
 
   localparam mgb_cfg_t Cfg = '{
-      NumChannels: 2,
-      NumCommits: 2,
+      NumChannels: Channels,
+      NumCommits: Commits,
       RingSlots: 4,
       CdcDepth: 4,
       RecordQueueDepth: 4,
@@ -67,6 +78,21 @@ module mgb_correlator_formal
 
   typedef logic [BlockIndexWidth-1:0] block_index_t;
   typedef logic [ChannelWidth-1:0] channel_t;
+
+  // Block indices and targets below 256, with constant upper bits. A trace
+  // that needs more blocks than that restarts the count with a marker.
+  mgb_block_tag_t block_i;
+  mgb_commit_req_t commit_req_i;
+  mgb_cmd_req_t cmd_req_i;
+
+  always_comb begin
+    block_i = block_free_i;
+    block_i.blk.block = BlockIndexWidth'(block_number_i);
+    commit_req_i = commit_free_i;
+    commit_req_i.target = BlockIndexWidth'(commit_target_i);
+    cmd_req_i = cmd_free_i;
+    cmd_req_i.target = BlockIndexWidth'(cmd_target_i);
+  end
 
   // Start in reset
   logic started_q = 1'b0;
@@ -199,15 +225,44 @@ module mgb_correlator_formal
   assign group_fire = cg_group_valid && cg_group_ready;
   assign item_fire  = item_valid && item_ready_i;
 
-  // Host requests and the block stream hold until taken
-  logic            block_wait_q;
-  mgb_block_tag_t  block_held_q;
-  logic            commit_wait_q;
-  mgb_commit_req_t commit_held_q;
-  logic            cmd_wait_q;
-  mgb_cmd_req_t    cmd_held_q;
-  logic            mode_wait_q;
-  mgb_mode_req_t   mode_held_q;
+  // Host requests and the block stream hold until taken. The correlator
+  // reads only the channel, operation and target of a waiting commit or
+  // command and takes the rest at the handshake, so the rest is left free.
+  typedef struct packed {
+    mgb_commit_op_e             op;
+    logic [ChannelWidth-1:0]    channel;
+    logic                       start;
+    logic [BlockIndexWidth-1:0] target;
+  } commit_held_t;
+
+  typedef struct packed {
+    logic [ChannelWidth-1:0]    channel;
+    logic [BlockIndexWidth-1:0] target;
+    logic                       next_visit;
+  } cmd_held_t;
+
+  commit_held_t   commit_control;
+  cmd_held_t      cmd_control;
+  logic           block_wait_q;
+  mgb_block_tag_t block_held_q;
+  logic           commit_wait_q;
+  commit_held_t   commit_held_q;
+  logic           cmd_wait_q;
+  cmd_held_t      cmd_held_q;
+  logic           mode_wait_q;
+  mgb_mode_req_t  mode_held_q;
+
+  assign commit_control = '{
+          op: commit_req_i.op,
+          channel: commit_req_i.channel,
+          start: commit_req_i.start,
+          target: commit_req_i.target
+      };
+  assign cmd_control = '{
+          channel: cmd_req_i.channel,
+          target: cmd_req_i.target,
+          next_visit: cmd_req_i.next_visit
+      };
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,8 +280,8 @@ module mgb_correlator_formal
 
   always_ff @(posedge clk_i) begin
     block_held_q  <= block_i;
-    commit_held_q <= commit_req_i;
-    cmd_held_q    <= cmd_req_i;
+    commit_held_q <= commit_control;
+    cmd_held_q    <= cmd_control;
     mode_held_q   <= mode_req_i;
   end
 
@@ -242,10 +297,10 @@ module mgb_correlator_formal
       assume (block_valid_i && block_i == block_held_q);
     end
     if (commit_wait_q) begin
-      assume (commit_req_valid_i && commit_req_i == commit_held_q);
+      assume (commit_req_valid_i && commit_control == commit_held_q);
     end
     if (cmd_wait_q) begin
-      assume (cmd_req_valid_i && cmd_req_i == cmd_held_q);
+      assume (cmd_req_valid_i && cmd_control == cmd_held_q);
     end
     if (mode_wait_q) begin
       assume (mode_req_valid_i && mode_req_i == mode_held_q);
@@ -271,12 +326,7 @@ module mgb_correlator_formal
     end
   end
 
-  // Block indices stay below 256, which no bounded trace can leave from
-  // any start, so the solver sees constant upper index bits
-  localparam int unsigned SmallBlockWidth = 8;
-
   always_comb begin
-    assume (block_i.blk.block[BlockIndexWidth-1:SmallBlockWidth] == '0);
     if (block_valid_i && block_i.blk.kind != BlockRestart) begin
       if (order_seen_q) begin
         assume (block_i.blk.block == order_last_q + 1'b1);
@@ -544,48 +594,40 @@ module mgb_correlator_formal
     end
   end
 
-  // Blocks taken and not yet completed, completion seen on block_index_o.
-  // A block whose index is already on block_index_o when it is taken is not
-  // tracked, because its completion cannot be seen.
-  localparam int unsigned OpenDepth = 3;
+  // One block, picked by the solver when it is taken, until its completion
+  // is seen on block_index_o. Checking any one block this way checks every
+  // block, with one age counter instead of one per block in flight. A block
+  // whose index is already on block_index_o when it is taken is not picked,
+  // because its completion cannot be seen.
+  logic watch_pick;
+  logic watch_open_q;
+  block_index_t watch_block_q;
+  logic [AgeWidth-1:0] watch_age_q;
 
-  block_index_t [OpenDepth-1:0] open_block_q;
-  logic [OpenDepth-1:0][AgeWidth-1:0] open_age_q;
-  logic [2:0] open_count_q;
-  logic open_push;
-  logic open_pop;
-
-  assign open_push = block_fire && block_i.blk.kind != BlockRestart
-      && block_i.blk.block != block_index;
-  assign open_pop = open_count_q != '0 && block_index == open_block_q[0];
+  assign watch_pick = block_fire && pick_i && !watch_open_q
+      && block_i.blk.kind != BlockRestart && block_i.blk.block != block_index;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      open_count_q <= '0;
-      open_block_q <= '0;
-      open_age_q   <= '0;
-    end else begin
-      open_count_q <= open_count_q + 3'(open_push) - 3'(open_pop);
-      for (int e = 0; e < OpenDepth; e++) begin
-        if (open_age_q[e] != '1) begin
-          open_age_q[e] <= open_age_q[e] + 1'b1;
-        end
-      end
-      if (open_pop) begin
-        for (int e = 0; e < OpenDepth - 1; e++) begin
-          open_block_q[e] <= open_block_q[e+1];
-          open_age_q[e]   <= (open_age_q[e+1] != '1) ? open_age_q[e+1] + 1'b1 : open_age_q[e+1];
-        end
-      end
-      if (open_push) begin
-        open_block_q[open_count_q-3'(open_pop)] <= block_i.blk.block;
-        open_age_q[open_count_q-3'(open_pop)]   <= '0;
+      watch_open_q  <= 1'b0;
+      watch_block_q <= '0;
+      watch_age_q   <= '0;
+    end else if (watch_pick) begin
+      watch_open_q  <= 1'b1;
+      watch_block_q <= block_i.blk.block;
+      watch_age_q   <= '0;
+    end else if (watch_open_q) begin
+      if (block_index == watch_block_q) begin
+        watch_open_q <= 1'b0;
+      end else if (watch_age_q != '1) begin
+        watch_age_q <= watch_age_q + 1'b1;
       end
     end
   end
 
   // Properties
   always_comb begin
+`ifndef PROGRESS
     if (rst_n) begin
       // No channel is visited twice in one block, and channels come in order
       assert (!(load_fire && visited_q[cg_load.channel]));
@@ -610,14 +652,14 @@ module mgb_correlator_formal
       // The code generator model stays in step with the visits
       assert (!(cg_group_ready && cg_group_valid_i && cg_loads_q == '0));
     end
-`ifdef PROGRESS
+`else
     if (rst_n) begin
       // The scheduler is ready for the next block within the bound
       assert (!(block_open_q && age_q >= AgeWidth'(BlockBound)));
 
       // Every visit of a block has completed within the bound
-      assert (!(open_count_q != '0 && open_age_q[0] >= AgeWidth'(BlockBound)));
-      assert (open_count_q <= 3'(OpenDepth));
+      assert (!(watch_open_q && block_index != watch_block_q
+                && watch_age_q >= AgeWidth'(BlockBound - 1)));
     end
 `endif
   end

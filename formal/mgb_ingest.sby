@@ -1,29 +1,35 @@
 # Sample conservation through the ingest at two words a block, with the ring
 # contents and the crossing abstracted
-# bmc: bounded check of 20 cycles, which reach the second ready block, of
-# slot ownership, event order and ready blocks.
-# reported: the same for a block passed over and words after its event.
-# cover: a lost block after some of its words were written, and a second
-# ready block taken.
+# bmc: bounded check of 22 cycles of slot ownership, event order and ready
+# blocks. The cover takes a second ready block at cycle 18 and a ready block
+# from a slot that the correlator had released at cycle 20, so the depth
+# holds two whole blocks through the ring and the event queue, and a slot's
+# reuse. A full event queue (19 entries) needs more than 40 cycles and is
+# not reached.
+# reported: the same depth for a block passed over and words after its
+# event, which take the solver longest.
+# cover: a lost block after some of its words were written, a second ready
+# block, and a slot written again and its ready block taken after the
+# correlator released it.
 [tasks]
-cover
-bmc
 reported
+bmc
+cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
-bmc: timeout 1200
+bmc: depth 22
+bmc: timeout 300
 reported: mode bmc
-reported: depth 20
-reported: timeout 900
+reported: depth 22
+reported: timeout 400
 cover: mode cover
-cover: depth 20
-cover: timeout 300
+cover: depth 22
+cover: timeout 200
 
 [engines]
-bmc: smtbmc yices
-reported: smtbmc yices
+bmc: smtbmc bitwuzla
+reported: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

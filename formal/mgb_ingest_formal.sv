@@ -197,12 +197,20 @@ module mgb_ingest_formal
     end
   end
 
-  // Watched block, any value held for the whole trace
+  // Watched block, any value held for the whole trace. Blocks past the
+  // 16-bit sample count are never written or reported, so the watch is kept
+  // to the blocks that the count can reach, which gives the solver constant
+  // upper bits.
+  localparam int unsigned WatchWidth = CountWidth - LaneWidth - WordInBlockWidth;
+
+  logic [WatchWidth-1:0] watch_low;
   block_index_t watch;
 
   always_ff @(posedge clk_i) begin
-    watch <= watch;
+    watch_low <= watch_low;
   end
+
+  assign watch = BlockIndexWidth'(watch_low);
 
   logic restart_seen_q;
   logic [Cfg.BlockWords-1:0] watch_written_q;
@@ -296,12 +304,36 @@ module mgb_ingest_formal
     end
   end
 
+  // Slots that held a ready block which the correlator then released
+  logic [Slots-1:0] ready_slot_q;
+  logic [Slots-1:0] released_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_slot_q <= '0;
+      released_q   <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (take && block.kind == BlockReady && block.slot == SlotWidth'(s)) begin
+          ready_slot_q[s] <= 1'b1;
+        end
+        if (release_valid_i && release_slot_i == SlotWidth'(s) && ready_slot_q[s]) begin
+          released_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Reachability
   always_comb begin
     cover (checking && take && block.kind == BlockLost && block.block == watch
            && watch_written_q != '0);
     cover (checking && take && block.kind == BlockReady && block.block == watch
            && ready_taken_q == 2'd1);
+    // A slot written again after the correlator released its ready block,
+    // and a ready block taken from such a slot
+    cover (checking && word_valid && released_q[write_slot]);
+    cover (checking && take && block.kind == BlockReady && released_q[block.slot]);
   end
 
 endmodule
