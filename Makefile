@@ -103,7 +103,7 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test coverage formal formal-task/% mutants synth pnr netlist-sim acq-model acq-peaks acq-budget \
+.PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim acq-model acq-peaks acq-budget \
   acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study clean
 
 all: lint test elab
@@ -237,17 +237,21 @@ FORMAL_TASKS ?= $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_ALL))) 
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
 
 formal:
-	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-task/,$(FORMAL_TASKS)) || true
-	@failed=0; \
+	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR); \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-task/,$(FORMAL_TASKS)) || true; \
+	total=$$(( $$(date +%s) - start )); \
+	failed=0; \
 	for entry in $(FORMAL_TASKS); do \
 	  name=$${entry%/*}; task=$${entry#*/}; \
 	  status=$(FORMAL_DIR)/$${name}_$$task.status; \
 	  read code secs < $$status 2> /dev/null || { code=missing; secs=0; }; \
-	  result=$$(sed -n 's/.*\] DONE (\([A-Z]*\), rc=.*/\1/p' $(FORMAL_DIR)/$${name}_$$task.log | tail -n 1); \
+	  result=$$(sed -n 's/.*\] DONE (\([A-Z]*\), rc=.*/\1/p' $(FORMAL_DIR)/$${name}_$$task.log \
+	    2> /dev/null | tail -n 1); \
 	  if [ "$$code" = 0 ] && [ "$$result" = PASS ]; then verdict=PASS; else verdict=FAIL; failed=$$((failed + 1)); fi; \
 	  echo "$$verdict $$name $$task: $${result:-no result} in $$secs s (log $(BUILD_DIR)/formal/$${name}_$$task.log)"; \
 	done; \
+	echo "formal: $$failed of $(words $(FORMAL_TASKS)) tasks failed, $$total s with $(FORMAL_JOBS) jobs"; \
 	test $$failed -eq 0
 
 formal-task/%:

@@ -573,20 +573,17 @@ datapath's outcome is free, and the code generator gives ``W`` groups a
 visit).
 
 The bounded proofs count their depth in core cycles from reset. The ingest
-proof runs 20 cycles, and its cover takes a second ready block at cycle 18,
-so every rule above is checked on a block that follows a whole block
-through the ring and the event queue. Those 20 cycles do not reach the
-reuse of a ring slot (the fifth block) or a full event queue. The two rules
-that a block with words in the ring gets its event and that nothing is
-written for it afterwards are checked in a task of their own, which has
-not finished at 20 cycles (its solver got through the first 18). The
-correlator's visit proof runs 44 cycles, and its cover takes a third block
-at cycle 43 after two blocks with visits, so the visit and ring-read rules
-are checked across two whole blocks and the hand-over between them. The
-progress
-bound (288 cycles with two channels) is out of reach of any bounded check,
-so it has an unbounded proof only, and that proof has not finished within
-its time-out of 600 seconds.
+proofs run 21 cycles, and their cover takes a second ready block at cycle
+18 and a ready block from a slot that the correlator had released at
+cycle 20, so every rule above is checked on a block that follows a whole
+block through the ring and the event queue, and on the reuse of a ring
+slot. A full event queue is out of their reach. The correlator's visit
+proof runs 44 cycles, and its cover takes a third block at cycle 43 after
+two blocks with visits, so the visit and ring-read rules are checked
+across two whole blocks and the hand-over between them. The progress
+bound (288 cycles with two channels) is out of reach of a bounded check
+of two blocks, so it has an unbounded proof only, and that proof has not
+finished. The test plan gives the results.
 
 Acquisition
 -----------

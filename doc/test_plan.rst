@@ -446,15 +446,16 @@ peak 4.7 to 5.6 times the floor at another cell.
 Formal proofs
 -------------
 
-``make formal`` runs every task of every ``formal/*.sby`` and prints PASS
-or FAIL per file, with each task's result and time. Each proof takes the RTL of
-its units at the smallest configuration that keeps their behaviour, and a
-harness around it states the rules of the neighbouring units as
-assumptions. Properties are one-expression assertions over monitor
-counters in the harness. A bounded task states its depth in clock cycles,
-and a task that does not finish fails. The same properties run in Verilator
-as concurrent SVA from ``dv/sva``, which ``tb_top`` binds into
-``mgb_ingest`` and ``mgb_correlator``.
+``make formal`` runs every task of every ``formal/*.sby`` on its own, two
+at a time (``FORMAL_JOBS``), longest first, and prints PASS or FAIL for
+each task with its result and time. Each proof takes the RTL of its units
+at the smallest configuration that keeps their behaviour, and a harness
+around it states the rules of the neighbouring units as assumptions.
+Properties are one-expression assertions over monitor counters in the
+harness. A bounded task states its depth in clock cycles, and a task that
+fails, times out or ends undecided fails the target. The same properties
+run in Verilator as concurrent SVA from ``dv/sva``, which ``tb_top`` binds
+into ``mgb_ingest`` and ``mgb_correlator``.
 
 ==============  ============================  ==============================================
 Proof           Design under proof            Abstractions and assumptions
@@ -469,23 +470,29 @@ mgb_ingest      ``mgb_ingest`` with the       Both domains run on one clock, bec
                                               because ring writes are checked on the word
                                               stream instead. The correlator side is free,
                                               except that it releases only slots it holds.
+                                              The watched block is any block that the 16-bit
+                                              sample count can reach.
 mgb_correlator  ``mgb_correlator`` with two   The context, configuration, command and target
                 channels and two commit       RAMs return free data, so the proof holds for
                 entries                       any channel state. Host requests are free and
-                                              hold until taken. Blocks come in index order,
-                                              from 0 after a restart marker, and a ready
-                                              block only in its own released slot (the
-                                              mgb_ingest proof shows both). The ring answers
-                                              one cycle after each read. A code generator
-                                              model gives 64 groups per load in load order
-                                              and stores the context after the last. A
-                                              loop-engine model answers each hardware-loop
-                                              dump that leaves the item buffer with one
-                                              command within 48 cycles. For the progress
-                                              task the ring never refuses two reads in a row,
-                                              the code generator never stalls two cycles in a
-                                              row, the item output is held at most four
-                                              cycles at a time, and STOP is low.
+                                              hold until taken. Their channel, operation and
+                                              target hold too, and the rest, which the
+                                              correlator reads only when it takes the
+                                              request, is free in every cycle. Blocks come in
+                                              index order, from 0 after a restart marker,
+                                              with indices below 256, and a ready block only
+                                              in its own released slot (the mgb_ingest proof
+                                              shows both). The ring answers one cycle after
+                                              each read. A code generator model gives 64
+                                              groups per load in load order and stores the
+                                              context after the last. A loop-engine model
+                                              answers each hardware-loop dump that leaves
+                                              the item buffer with one command within 48
+                                              cycles. For the progress task the ring never
+                                              refuses two reads in a row, the code generator
+                                              never stalls two cycles in a row, the item
+                                              output is held at most four cycles at a time,
+                                              and STOP is low.
 ==============  ============================  ==============================================
 
 ================================================  ==============  ============================
@@ -500,7 +507,7 @@ Block events are consecutive and start from 0     mgb_ingest      ``event_order_
 after a restart marker, so no block is reported                   ``event_restart_a``
 twice or passed over
 Nothing is written for a block once it has been   mgb_ingest      ``write_unreported_a``
-reported, and a block with words in the ring
+reported, and a block with words in the ring      (reported)
 gets its event
 A ready block comes in its own slot, which the    mgb_ingest      ``ready_slot_free_a``,
 correlator has released, and a slot the                           ``write_free_slot_a``
@@ -516,15 +523,18 @@ order, and a lost block's visits read nothing
 A slot is released once, after the last read of   mgb_correlator  ``release_held_a``
 its block
 The scheduler is ready for the next block, and    mgb_correlator  ``scheduler_bound_a``,
-every visit of a block has completed, within      (progress)      ``block_bound_a``
-the progress bound of taking the block
+every visit of a block has completed, within      (progress),     ``block_bound_a``
+the progress bound of taking the block            not proved
 ================================================  ==============  ============================
 
 The progress bound is the visit budget of 80 cycles for every channel and
 once more for the scheduler's own steps, plus one loop-engine answer of 48
 cycles that the interlock may wait for: (N + 1) × 80 + 48 cycles for N
-channels, which is 288 cycles with two channels and 5,248 with 64. The SVA
-pauses its count while STOP is set.
+channels, which is 288 cycles with two channels, 208 with one and 5,248
+with 64. The SVA pauses its count while STOP is set. In the proof one
+block, picked by the solver when it is taken, is followed until its
+completion shows on ``block_index_o``, which checks every block with a
+single age counter. The SVA follows every block in flight instead.
 
 Both the ingest and the correlator proofs run at the short block of two
 words (16 samples) that the specification describes, so that a few dozen
@@ -533,38 +543,75 @@ replaced by an ordered one-clock FIFO with free start, full and read
 timing, which is what the crossing's own proof shows. In the correlator
 proof the datapath is replaced by a delay line of the same length with a
 free visit result, and the code generator model gives a block's two groups
-a visit. Results of ``make formal`` with two jobs per file on a shared
-machine of eight cores at a load of 20 to 30 (times are wall clock):
+a visit. The correlator's own assertions are left out of the visit and
+progress tasks, because with them the visit check took about 40 % longer
+at 36 cycles. They run in simulation in every test.
+
+Results of ``make formal`` with two jobs on a shared machine of eight
+cores (times are wall clock, and each task's time-out is in its ``.sby``
+file):
 
 ==============  ============  ================  =======  ===============================
 Proof           Task          Engine            Depth    Result
 ==============  ============  ================  =======  ===============================
-mgb_cdc_fifo    prove         abc pdr           none     pass in 156 s
-mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 6 s
-mgb_cdc_fifo    cover         smtbmc yices      80       pass in 168 s
-mgb_ingest      cover         smtbmc bitwuzla   20       pass in 11 s, lost block at step
-                                                         14, second ready block at 18
-mgb_ingest      bmc           smtbmc yices      20       pass in 155 s: slot ownership,
+mgb_cdc_fifo    prove         abc pdr           none     pass in 183 s
+mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 2 s
+mgb_cdc_fifo    cover         smtbmc bitwuzla   80       pass in 59 s, a drop at step 31,
+                                                         three words read at 44, a word
+                                                         read after a second restart at
+                                                         65
+mgb_ingest      reported      smtbmc bitwuzla   21       pass in 206 s: a passed-over
+                                                         block and words after its event
+mgb_ingest      bmc           smtbmc bitwuzla   21       pass in 105 s: slot ownership,
                                                          event order, ready blocks, one
                                                          event per block
-mgb_ingest      reported      smtbmc yices      20       time-out at 900 s after 18
-                                                         cycles: a passed-over block and
-                                                         words after its event
-mgb_correlator  visits        abc bmc3          44       pass in 299 s
-mgb_correlator  cover         smtbmc            44       pass in 542 s, a third block
-                                                         after two with visits at step 43
-mgb_correlator  progress      abc pdr           none     time-out at 600 s, the progress
+mgb_ingest      cover         smtbmc bitwuzla   21       pass in 31 s, lost block at step
+                                                         14, a released slot written
+                                                         again at 16, second ready block
+                                                         at 18, a ready block from a
+                                                         released slot at 20
+mgb_correlator  visits        smtbmc bitwuzla   44       pass in 667 s
+mgb_correlator  progress      abc pdr           none     time-out at 300 s, the progress
                                                          bound not proved
+mgb_correlator  cover         smtbmc bitwuzla   44       pass in 144 s, a ring read at
+                                                         step 21, the second channel's
+                                                         visit at 29, a block with both
+                                                         channels over at 32, a third
+                                                         block after two with visits at
+                                                         43
 ==============  ============  ================  =======  ===============================
 
-The 20 ingest cycles take a second ready block through the ring and the
-event queue, and the 44 correlator cycles hold two whole blocks with
-visits, which is why those depths were chosen. They do not reach the reuse
-of a ring slot (the fifth block) or a full event queue. The progress bound
-of 288 cycles is out of reach of any bounded task and rests on the SVA in
-simulation. ``formal/open_tasks.txt`` names the two tasks that do not
-finish, with their reasons. ``make formal`` runs them and fails, and
-``make formal FORMAL_OPEN=skip`` prints them as open and runs the rest.
+The whole target took 855 s (``make formal``, two jobs), failing on
+``progress``, against the ten minutes aimed at for CI. The machine ran
+other work at a load of 25 to 34, and a task took up to 2.5 times as long
+in one run as in another (the crossing's ``prove`` 72 s and 183 s, the
+correlator's ``visits`` 551 s and 667 s, in the run before this one).
+
+Each bounded depth covers two whole blocks of its configuration. The
+ingest cover takes a lost block at cycle 14, a second ready block at
+cycle 18, a slot written again after the correlator released its ready
+block at cycle 16, and a ready block from such a slot at cycle 20, so the
+21 cycles of ``bmc`` and ``reported`` check every ingest rule on a block
+that follows a whole block through the ring and the event queue, and on
+the reuse of a ring slot. They do not reach a full event queue. The queue
+holds 19 events, and filling it takes at least 19 words with no event
+taken, two accepted samples each, which no trace shorter than about 45
+cycles gives. That case rests on the queue's own assertion, that nothing
+is appended to a full queue, in simulation. The correlator cover takes a third block at
+cycle 43 after two blocks with visits, so the 44 cycles of ``visits``
+check the visit and ring-read rules across two whole blocks and the
+hand-over between them.
+
+The progress bound has no finished proof, so ``make formal`` fails on the
+``progress`` task. Its unbounded proof (abc pdr) times out at 300 s in
+``make formal``. Runs of six to seven minutes outside ``make formal`` did
+not finish either: at two channels, at one channel and one commit entry
+(where the rule gives 208 cycles), and for the scheduler's bound alone at
+one channel. A bounded check would have to run two blocks of the bound,
+at least 420 cycles even at one channel, and a bounded check of the
+progress task at one channel (abc bmc3) already took more than 5 seconds
+a cycle at cycle 27. The bound rests on its SVA in simulation
+(``tb_top``, below).
 
 The ingest properties pause after a front-end restart, until the next core
 reset, because block indices then repeat. The event queue folds a restart
@@ -578,22 +625,23 @@ In simulation the SVA ran in the ``tb_top`` tests ``conservation_long``
 failure (``make run-tb_top TESTS="conservation_long full_load_64"``).
 
 Each property group below was checked against a deliberate fault, applied
-to a copy of the tree and run with the task named:
+to a copy of the tree and run with the task named, on the harnesses and
+depths above. These are deliberate test bugs, never part of the design.
 
 =======================================  ==================  ===========  ============================
 Fault (one line, in a copy)              Task                Found at     Property that failed
 =======================================  ==================  ===========  ============================
-``mgb_ingest``: a block is pushed ready  mgb_ingest bmc      step 36      the ready block's own slot,
-without ``fill_good_q``                                                   and the 64 words in a run
-                                                                          without the slot property
-``mgb_ingest``: words written without    mgb_ingest bmc      step 35      nothing written once
-``fill_good_q``                                                           reported
-``mgb_ingest_events``: head block        mgb_ingest bmc      step 37      consecutive events
+``mgb_ingest``: a block is pushed ready  mgb_ingest bmc      step 20      the ready block's own slot,
+without ``fill_good_q``                                                   and its words all written
+                                                                          into it
+``mgb_ingest``: words written without    mgb_ingest          step 20      nothing written once
+``fill_good_q``                          reported                         reported
+``mgb_ingest_events``: head block        mgb_ingest bmc      step 16      consecutive events
 advanced by two
 ``mgb_corr_join``: ring address one      mgb_correlator      step 20      read address
-group ahead                              visits_bmc
+group ahead                              visits
 ``mgb_corr_join``: reads for lost        mgb_correlator      step 20      reads owed, read address
-blocks                                   visits_bmc
+blocks                                   visits
 =======================================  ==================  ===========  ============================
 
 The visit-order, release and progress properties and the held-slot write

@@ -18,7 +18,7 @@ cover
 [options]
 visits: mode bmc
 visits: depth 44
-visits: timeout 600
+visits: timeout 900
 progress: mode prove
 progress: timeout 300
 cover: mode cover

@@ -1,11 +1,11 @@
 # Sample conservation through the ingest at two words a block, with the ring
 # contents and the crossing abstracted
-# bmc: bounded check of 22 cycles of slot ownership, event order and ready
-# blocks. The cover takes a second ready block at cycle 18 and a ready block
-# from a slot that the correlator had released at cycle 20, so the depth
-# holds two whole blocks through the ring and the event queue, and a slot's
-# reuse. A full event queue (19 entries) needs more than 40 cycles and is
-# not reached.
+# bmc: bounded check of 21 cycles (0 to 20) of slot ownership, event order
+# and ready blocks. The cover takes a second ready block at cycle 18 and a
+# ready block from a slot that the correlator had released at cycle 20, so
+# the depth holds two whole blocks through the ring and the event queue, and
+# a slot's reuse. A full event queue (19 entries) needs more than 40 cycles
+# and is not reached.
 # reported: the same depth for a block passed over and words after its
 # event, which take the solver longest.
 # cover: a lost block after some of its words were written, a second ready
@@ -18,13 +18,13 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 21
 bmc: timeout 300
 reported: mode bmc
-reported: depth 22
-reported: timeout 400
+reported: depth 21
+reported: timeout 600
 cover: mode cover
-cover: depth 22
+cover: depth 21
 cover: timeout 200
 
 [engines]

@@ -89,8 +89,14 @@ make lint test elab
 `rtl/*.f`. `make test` builds and runs every testbench, four at a time
 (`TEST_JOBS`), with Verilator line, branch and cover-property coverage on
 (`COVERAGE=0` turns it off), and ends with a count of passed and failed
-benches. A top-level test listed in `dv/tb_top/known_failures.txt` runs,
-and its failure is shown but not counted. `make elab` reads the whole
+benches. The correlator bench `tb_corr` is built twice and runs its whole
+suite on both builds: the full configuration, and the reduced one that the
+correlator's layout uses (16 channels and two commit entries,
+`syn/units/mgb_correlator_reduced.sv`). `tb_regs` first compares
+`sw/include/mgb_regs.h` with the register map tables of
+`doc/interface.rst`. A top-level test listed in
+`dv/tb_top/known_failures.txt` runs, and its failure is shown but not
+counted. `make elab` reads the whole
 design into Yosys and fails on a latch, a combinational loop, or an
 undriven or multiply driven net.
 
@@ -101,11 +107,11 @@ CI then runs three more targets, each even when an earlier one failed:
   below 90 % of either, on an exclusion of `dv/coverage/exclusions.txt`
   without a reason, and on a cover point of `dv/coverage/cover_points.txt`
   that no run hit.
-- `make formal FORMAL_OPEN=skip` runs the SymbiYosys proofs of the
-  crossing, sample conservation and the scheduler, and prints each task's
-  result and time. The two tasks of `formal/open_tasks.txt`, which do not
-  finish, are printed as open and not run. `make formal` runs them too and
-  fails.
+- `make formal` runs the SymbiYosys proofs of the crossing, sample
+  conservation and the scheduler, each task on its own and two at a time
+  (`FORMAL_JOBS`), and prints each task's result and time. A task that
+  fails, times out or ends undecided fails the target. CI runs it beside
+  `make lint test elab`.
 - `make mutants` runs every test that `dv/mutants/mutants.tsv` names on
   the unchanged design, then applies the table's 30 one-line faults to
   copies of the tree and runs the test named for each. Two rows are waived
@@ -157,7 +163,7 @@ Python 3 with NumPy.
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.6 % (5,474 of 5,496) and 98.1 % (1,975 of 2,013), 23 of 24 cover points hit | 90 % each, every cover point | `make coverage` |
-| Formal proofs that finish | crossing (unbounded), conservation at 20 cycles, scheduler visits at 44 cycles, with their covers, in 344 s | | `make formal FORMAL_OPEN=skip` |
+| Formal proofs | crossing unbounded (183 s), bounded check 2 s, cover 59 s; conservation at 21 cycles (105 s, and 206 s for the `reported` task), cover 31 s; scheduler visits at 44 cycles (667 s), cover 144 s; the per-block progress bound not proved (time-out at 300 s); 855 s in all with two jobs at a machine load of 25 to 34 | every task passes | `make formal` |
 | Synthesis, full size, slow corner, before placement | 496,004 cells, 108,318 µm², 20 macros | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +42 ps (loop engine bit-sync count), 253 endpoints under 300 ps | 0 or more | `make synth` |
 | Worst setup slack, `fe_clk_i` at 24.414 ns | +15,263 ps | 0 or more | `make synth` |
@@ -251,13 +257,17 @@ in `doc/test_plan.rst`.
   inside functions that return early (107) are excluded because Verilator
   5.052 does not count them, so those lines are unmeasured. The data-bit
   transition inside a coherent interval has no cover point.
-- `make formal` fails: the per-block progress bound has no finished
-  proof (its unbounded proof times out at 600 s and no bounded check
-  reaches its 288 cycles), and the ingest's `reported` task times out at
-  900 s after 18 of its 20 cycles. CI runs the other tasks with
-  `FORMAL_OPEN=skip`. The 20 ingest cycles reach neither the reuse of a
-  ring slot nor a full event queue. Those rules and the progress bound
-  rest on the SVA in simulation.
+- `make formal` fails on the correlator's `progress` task: the per-block
+  progress bound (288 cycles at two channels) has no finished proof. Its
+  unbounded proof (abc pdr) times out at 300 s, runs of six to seven
+  minutes at one channel (bound 208 cycles) did not finish either, and a
+  bounded check of two blocks of the bound (at least 420 cycles) is out of
+  the solvers' reach. The bound rests on its SVA in simulation. CI runs
+  plain `make formal`, so its formal step fails until this proof is found.
+  The 21 ingest cycles reach the reuse of a ring slot but not a full event
+  queue, which rests on the queue's assertion in simulation. The whole
+  target took 855 s on two jobs at a machine load of 25 to 34, against the
+  ten minutes aimed at, most of it the correlator's visit check (667 s).
 - `make pnr` has laid out only the timebase and the acquisition product
   block (before its multiply was split). The ingest run was stopped in
   detailed routing, and the record writer, host, loop engine, code
@@ -265,8 +275,8 @@ in `doc/test_plan.rst`.
   generator, correlator and acquisition engine are over 60,000 cells and a
   smaller `mgb_cfg_t` does not shrink them enough, so they are laid out as
   blocks at full size (`doc/layout.rst`), and the FFT block is itself
-  about 62,000 cells. The reduced correlator configuration elaborates and
-  synthesizes but has not been simulated.
+  about 62,000 cells. The reduced correlator configuration elaborates,
+  synthesizes and passes the `tb_corr` suite (`make test`).
 - Synthesis slack before placement is thin: 253 endpoints under 300 ps,
   206 of them the acquisition sums-RAM read into its adder (+191 ps), the
   rest mostly the loop engine's bit-sync count (+42 ps) and MAC operands,
@@ -276,8 +286,6 @@ in `doc/test_plan.rst`.
   with every control output known after reset, but no top-level test has
   run on the netlist, because the top-level bench reaches into the RTL
   hierarchy.
-- The register header `sw/include/mgb_regs.h` has no defines for the
-  profile fields `fll_wide`, `fll_gate` and `fll_window`.
 - `make mutants` has not been run on the merged design outside CI. Benches
   other than `tb_fft` build with Verilator's `-Wno-fatal`, so a mutant of
   another elaboration check would build there.
