@@ -10,12 +10,16 @@ SEED     ?= 1
 COVERAGE_FLAGS ?=
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
-REDUCED_COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/reduced.dat)
+
+# REDUCED=1 builds the correlator of the layout, at 16 channels and two
+# commit entries (dv/tb_corr_reduced)
+REDUCED ?= 0
 
 RTL := $(ROOT)/rtl/mgb_pkg.sv \
        $(wildcard $(ROOT)/rtl/prim/*.sv) \
        $(wildcard $(ROOT)/rtl/codegen/*.sv) \
-       $(wildcard $(ROOT)/rtl/correlator/*.sv)
+       $(wildcard $(ROOT)/rtl/correlator/*.sv) \
+       $(if $(filter 1,$(REDUCED)),$(ROOT)/syn/units/mgb_correlator_reduced.sv)
 BENCH := $(ROOT)/dv/model/mgb_model_pkg.sv $(ROOT)/dv/tb_corr/tb_corr.sv
 CXX_SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_dpi.cpp \
                $(ROOT)/dv/model/mgb_model_loop.cpp $(ROOT)/dv/model/mgb_model_loop_dpi.cpp \
@@ -24,7 +28,7 @@ CXX_SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_dpi.cpp
 VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb_corr $(COVERAGE_FLAGS) \
                    --x-assign unique --x-initial unique \
                    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-                   -I$(ROOT)/dv/tb_corr --output-split 4000 \
+                   -I$(ROOT)/dv/tb_corr --output-split 4000 $(if $(filter 1,$(REDUCED)),-DTB_CORR_REDUCED) \
                    -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/model"
 
 .PHONY: all build run test test-long clean
@@ -36,16 +40,7 @@ $(BUILD)/Vtb_corr: $(RTL) $(BENCH) $(wildcard $(ROOT)/dv/tb_corr/*.svh) $(CXX_SO
 	verilator $(VERILATOR_FLAGS) --Mdir $(BUILD) -o Vtb_corr \
 	  $(ROOT)/rtl/lint_waivers.vlt $(RTL) $(BENCH) $(CXX_SOURCES)
 
-# The correlator of the layout, at 16 channels and two commit entries, in a
-# build of its own
-REDUCED := $(ROOT)/syn/units/mgb_correlator_reduced.sv
-
-$(BUILD)/reduced/Vtb_corr: $(RTL) $(REDUCED) $(BENCH) $(wildcard $(ROOT)/dv/tb_corr/*.svh) $(CXX_SOURCES) $(ROOT)/dv/model/mgb_model.h $(ROOT)/dv/model/mgb_model_loop.h
-	mkdir -p $(BUILD)/reduced
-	verilator $(VERILATOR_FLAGS) -DTB_CORR_REDUCED --Mdir $(BUILD)/reduced -o Vtb_corr \
-	  $(ROOT)/rtl/lint_waivers.vlt $(RTL) $(REDUCED) $(BENCH) $(CXX_SOURCES)
-
-build: $(BUILD)/Vtb_corr $(BUILD)/reduced/Vtb_corr
+build: $(BUILD)/Vtb_corr
 
 # random initial state in every flop and RAM model; assertion failures are
 # counted per test instead of stopping the run
@@ -53,12 +48,9 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+lim
 
 test: build run
 
-# The full configuration, then the reduced one, each failing the run on its own
 run:
 	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
 	$(BUILD)/Vtb_corr $(RUNFLAGS) $(COVERAGE_ARG) $(PLUSARGS)
-	@echo "tb_corr reduced configuration: 16 channels, 2 commit entries"
-	$(BUILD)/reduced/Vtb_corr $(RUNFLAGS) $(REDUCED_COVERAGE_ARG) $(PLUSARGS)
 
 test-long: $(BUILD)/Vtb_corr
 	$(BUILD)/Vtb_corr $(RUNFLAGS) +long $(PLUSARGS)

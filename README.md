@@ -89,8 +89,8 @@ make lint test elab
 `rtl/*.f`. `make test` builds and runs every testbench, four at a time
 (`TEST_JOBS`), with Verilator line, branch and cover-property coverage on
 (`COVERAGE=0` turns it off), and ends with a count of passed and failed
-benches. The correlator bench `tb_corr` is built twice and runs its whole
-suite on both builds: the full configuration, and the reduced one that the
+benches. The correlator bench runs its whole suite twice: `tb_corr` on the
+full configuration, and `tb_corr_reduced` on the reduced one that the
 correlator's layout uses (16 channels and two commit entries,
 `syn/units/mgb_correlator_reduced.sv`). `tb_regs` first compares
 `sw/include/mgb_regs.h` with the register map tables of
