@@ -587,8 +587,9 @@ mgb_correlator  cover         smtbmc bitwuzla   44       pass in 144 s, a ring r
 The whole target took 855 s (``make formal``, two jobs), failing on
 ``progress``, against the ten minutes aimed at for CI. The machine ran
 other work at a load of 25 to 34, and a task took up to 2.5 times as long
-in one run as in another (the crossing's ``prove`` 72 s and 183 s, the
-correlator's ``visits`` 551 s and 667 s, in the run before this one).
+in one run as in another: the crossing's ``prove`` took 72 s in an earlier
+run and 183 s in this one, and the correlator's ``visits`` 551 s and
+667 s.
 
 Each bounded depth covers two whole blocks of its configuration. The
 ingest cover takes a lost block at cycle 14, a second ready block at
@@ -597,13 +598,13 @@ block at cycle 16, and a ready block from such a slot at cycle 20, so the
 21 cycles of ``bmc`` and ``reported`` check every ingest rule on a block
 that follows a whole block through the ring and the event queue, and on
 the reuse of a ring slot. They do not reach a full event queue. The queue
-holds 19 events, and filling it takes at least 19 words with no event
-taken, two accepted samples each, which no trace shorter than about 45
-cycles gives. That case rests on the queue's own assertion, that nothing
-is appended to a full queue, in simulation. The correlator cover takes a third block at
-cycle 43 after two blocks with visits, so the 44 cycles of ``visits``
-check the visit and ring-read rules across two whole blocks and the
-hand-over between them.
+holds 19 events, and filling it needs 19 block events with none taken.
+Each event needs a word, and each word two accepted samples, so that
+takes some 40 cycles, about twice the depth. That case rests on the
+queue's own assertion, that nothing is appended to a full queue, in
+simulation. The correlator cover takes a third block at cycle 43 after
+two blocks with visits, so the 44 cycles of ``visits`` check the visit and
+ring-read rules across two whole blocks and the hand-over between them.
 
 The progress bound has no finished proof, so ``make formal`` fails on the
 ``progress`` task. Its unbounded proof (abc pdr) times out at 300 s in
