@@ -608,10 +608,10 @@ ring-read rules across two whole blocks and the hand-over between them.
 
 The progress bound has no finished proof, so ``make formal`` fails on the
 ``progress`` task. Its unbounded proof (abc pdr) times out at 300 s in
-``make formal``. Runs of six to seven minutes outside ``make formal`` did
-not finish either: at two channels, at one channel and one commit entry
-(where the rule gives 208 cycles), and for the scheduler's bound alone at
-one channel. A bounded check would have to run two blocks of the bound,
+``make formal``. Runs outside ``make formal`` did not finish either: 24
+minutes at two channels and at one channel with one commit entry (where
+the rule gives 208 cycles), and seven minutes for the scheduler's bound
+alone at one channel. A bounded check would have to run two blocks of the bound,
 at least 420 cycles even at one channel, and a bounded check of the
 progress task at one channel (abc bmc3) already took more than 5 seconds
 a cycle at cycle 27. The bound rests on its SVA in simulation

@@ -259,10 +259,10 @@ in `doc/test_plan.rst`.
   transition inside a coherent interval has no cover point.
 - `make formal` fails on the correlator's `progress` task: the per-block
   progress bound (288 cycles at two channels) has no finished proof. Its
-  unbounded proof (abc pdr) times out at 300 s, runs of six to seven
-  minutes at one channel (bound 208 cycles) did not finish either, and a
-  bounded check of two blocks of the bound (at least 420 cycles) is out of
-  the solvers' reach. The bound rests on its SVA in simulation. CI runs
+  unbounded proof (abc pdr) times out at 300 s, runs of 24 minutes at two
+  channels and at one channel (bound 208 cycles) did not finish either,
+  and a bounded check of two blocks of the bound (at least 420 cycles) is
+  out of the solvers' reach. The bound rests on its SVA in simulation. CI runs
   plain `make formal`, so its formal step fails until this proof is found.
   The 21 ingest cycles reach the reuse of a ring slot but not a full event
   queue, which rests on the queue's assertion in simulation. The whole
