@@ -16,7 +16,8 @@
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby, FORMAL_JOBS tasks at a time,
 #         and prints each task's result and run time. Every task has its own
-#         time-out, and a task that does not pass fails the target.
+#         time-out, and a task that does not pass (a failure, a time-out or
+#         an undecided proof) fails the target.
 # synth   OpenROAD flow synthesis of the full-size mgb_top on ASAP7 in
 #         SYN_DIR, then slow-corner timing of the netlist and a summary.
 # pnr     OpenROAD flow layout of each unit in PNR_UNITS on ASAP7, PNR_JOBS
@@ -76,13 +77,10 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 ELAB_LIST ?= rtl/mgb.f
 ELAB_TOP ?= mgb_top
 
-BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_fft tb_top
+BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_corr_reduced tb_fft tb_top
 
 FORMAL := $(wildcard formal/*.sby)
 FORMAL_JOBS ?= 2
-# FORMAL_OPEN=skip leaves out the tasks of formal/open_tasks.txt, each named
-# with its reason; by default they run and fail the target.
-FORMAL_OPEN ?= run
 
 # With COVERAGE=1 the benches are built with line, branch and
 # cover-property coverage. A bench built one way is not rebuilt the other
@@ -230,42 +228,39 @@ pull-in-study:
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
+# Each task of each formal/*.sby runs on its own, FORMAL_JOBS at a time, in
+# the order of FORMAL_TASKS: the longest first, then any others.
+FORMAL_ALL := $(foreach sby,$(FORMAL),$(addprefix $(basename $(notdir $(sby)))/, \
+  $(shell sed -n '/^\[tasks\]/,/^$$/p' $(sby) | sed -e '1d' -e '/^$$/d')))
+FORMAL_FIRST := mgb_correlator/visits mgb_ingest/reported mgb_correlator/progress \
+  mgb_cdc_fifo/cover mgb_cdc_fifo/prove
+FORMAL_TASKS ?= $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_ALL))) \
+  $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
+FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+
 formal:
-	@mkdir -p $(BUILD_DIR)/formal; \
-	dir=$(abspath $(BUILD_DIR))/formal; \
-	for sby in $(FORMAL); do \
-	  name=$$(basename $$sby .sby); \
-	  tasks=$$(sed -n '/^\[tasks\]/,/^$$/p' $$sby | sed -e '1d' -e '/^$$/d'); \
-	  run=""; \
-	  for task in $$tasks; do \
-	    reason=$$(sed -n "s/^$$name:$$task //p" formal/open_tasks.txt); \
-	    if [ "$(FORMAL_OPEN)" = skip ] && [ -n "$$reason" ]; then \
-	      echo "OPEN $$name:$$task not run: $$reason"; \
-	    else \
-	      run="$$run $$task"; \
-	    fi; \
-	  done; \
-	  ( start=$$(date +%s); \
-	    cd formal && $(SBY) -f -j $(FORMAL_JOBS) --prefix $$dir/$$name $$name.sby $$run \
-	      > $$dir/$$name.log 2>&1; \
-	    echo "$$? $$(( $$(date +%s) - start ))" > $$dir/$$name.status ) & \
-	done; \
-	wait; \
+	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR); \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-task/,$(FORMAL_TASKS)) || true; \
+	total=$$(( $$(date +%s) - start )); \
 	failed=0; \
-	for sby in $(FORMAL); do \
-	  name=$$(basename $$sby .sby); \
-	  log=$$dir/$$name.log; \
-	  read code secs < $$dir/$$name.status || { code=1; secs=0; }; \
-	  if [ "$$code" = 0 ]; then status=PASS; else status=FAIL; failed=$$((failed + 1)); fi; \
-	  echo "$$status $$name ($$secs s, log $(BUILD_DIR)/formal/$$name.log)"; \
-	  awk '/\] summary: Elapsed clock time/ { t = $$NF; gsub(/[()]/, "", t); n = $$3; \
-	      gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); secs[n] = t } \
-	    /\] DONE \(/ { n = $$3; gsub(/^\[|\]$$/, "", n); sub(/.*\//, "", n); r = $$5; \
-	      gsub(/[(,]/, "", r); result[n] = r; order[++count] = n } \
-	    END { for (i = 1; i <= count; i++) \
-	      printf "  %s %s %s s\n", order[i], result[order[i]], secs[order[i]] }' $$log; \
+	for entry in $(FORMAL_TASKS); do \
+	  name=$${entry%/*}; task=$${entry#*/}; \
+	  status=$(FORMAL_DIR)/$${name}_$$task.status; \
+	  read code secs < $$status 2> /dev/null || { code=missing; secs=0; }; \
+	  result=$$(sed -n 's/.*\] DONE (\([A-Z]*\), rc=.*/\1/p' $(FORMAL_DIR)/$${name}_$$task.log \
+	    2> /dev/null | tail -n 1); \
+	  if [ "$$code" = 0 ] && [ "$$result" = PASS ]; then verdict=PASS; else verdict=FAIL; failed=$$((failed + 1)); fi; \
+	  echo "$$verdict $$name $$task: $${result:-no result} in $$secs s (log $(BUILD_DIR)/formal/$${name}_$$task.log)"; \
 	done; \
+	echo "formal: $$failed of $(words $(FORMAL_TASKS)) tasks failed, $$total s with $(FORMAL_JOBS) jobs"; \
 	test $$failed -eq 0
+
+formal-task/%:
+	@name=$(patsubst %/,%,$(dir $*)); task=$(notdir $*); dir=$(FORMAL_DIR); \
+	start=$$(date +%s); \
+	cd formal && $(SBY) -f --prefix $$dir/$$name $$name.sby $$task > $$dir/$${name}_$$task.log 2>&1; \
+	echo "$$? $$(( $$(date +%s) - start ))" > $$dir/$${name}_$$task.status
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }

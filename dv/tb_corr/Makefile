@@ -11,10 +11,15 @@ COVERAGE_FLAGS ?=
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
 
+# REDUCED=1 builds the correlator of the layout, at 16 channels and two
+# commit entries (dv/tb_corr_reduced)
+REDUCED ?= 0
+
 RTL := $(ROOT)/rtl/mgb_pkg.sv \
        $(wildcard $(ROOT)/rtl/prim/*.sv) \
        $(wildcard $(ROOT)/rtl/codegen/*.sv) \
-       $(wildcard $(ROOT)/rtl/correlator/*.sv)
+       $(wildcard $(ROOT)/rtl/correlator/*.sv) \
+       $(if $(filter 1,$(REDUCED)),$(ROOT)/syn/units/mgb_correlator_reduced.sv)
 BENCH := $(ROOT)/dv/model/mgb_model_pkg.sv $(ROOT)/dv/tb_corr/tb_corr.sv
 CXX_SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_dpi.cpp \
                $(ROOT)/dv/model/mgb_model_loop.cpp $(ROOT)/dv/model/mgb_model_loop_dpi.cpp \
@@ -23,7 +28,7 @@ CXX_SOURCES := $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_dpi.cpp
 VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb_corr $(COVERAGE_FLAGS) \
                    --x-assign unique --x-initial unique \
                    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-                   -I$(ROOT)/dv/tb_corr --output-split 4000 \
+                   -I$(ROOT)/dv/tb_corr --output-split 4000 $(if $(filter 1,$(REDUCED)),-DTB_CORR_REDUCED) \
                    -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/model"
 
 .PHONY: all build run test test-long clean
@@ -41,7 +46,7 @@ build: $(BUILD)/Vtb_corr
 # counted per test instead of stopping the run
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000000
 
-test: $(BUILD)/Vtb_corr run
+test: build run
 
 run:
 	$(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR))
