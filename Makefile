@@ -237,14 +237,24 @@ FORMAL_FIRST := mgb_correlator/visits mgb_ingest/reported mgb_correlator/progres
 FORMAL_TASKS ?= $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_ALL))) \
   $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+# FORMAL_OPEN=skip leaves out the tasks of formal/open_tasks.txt, which do
+# not finish, and prints each as open with its reason. By default they run
+# and fail the target.
+FORMAL_OPEN ?= run
+FORMAL_SKIPPED := $(if $(filter skip,$(FORMAL_OPEN)),$(filter $(FORMAL_TASKS), \
+  $(shell sed -n 's/^\([^ #][^ ]*\) .*/\1/p' formal/open_tasks.txt)))
+FORMAL_RUN := $(filter-out $(FORMAL_SKIPPED),$(FORMAL_TASKS))
 
 formal:
 	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR); \
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-task/,$(FORMAL_TASKS)) || true; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-task/,$(FORMAL_RUN)) || true; \
 	total=$$(( $$(date +%s) - start )); \
 	failed=0; \
-	for entry in $(FORMAL_TASKS); do \
+	for entry in $(FORMAL_SKIPPED); do \
+	  echo "OPEN $${entry%/*} $${entry#*/}: not run, $$(sed -n "s#^$$entry ##p" formal/open_tasks.txt)"; \
+	done; \
+	for entry in $(FORMAL_RUN); do \
 	  name=$${entry%/*}; task=$${entry#*/}; \
 	  status=$(FORMAL_DIR)/$${name}_$$task.status; \
 	  read code secs < $$status 2> /dev/null || { code=missing; secs=0; }; \
@@ -253,7 +263,7 @@ formal:
 	  if [ "$$code" = 0 ] && [ "$$result" = PASS ]; then verdict=PASS; else verdict=FAIL; failed=$$((failed + 1)); fi; \
 	  echo "$$verdict $$name $$task: $${result:-no result} in $$secs s (log $(BUILD_DIR)/formal/$${name}_$$task.log)"; \
 	done; \
-	echo "formal: $$failed of $(words $(FORMAL_TASKS)) tasks failed, $$total s with $(FORMAL_JOBS) jobs"; \
+	echo "formal: $$failed of $(words $(FORMAL_RUN)) tasks failed, $(words $(FORMAL_SKIPPED)) open and not run, $$total s with $(FORMAL_JOBS) jobs"; \
 	test $$failed -eq 0
 
 formal-task/%:
