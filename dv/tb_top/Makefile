@@ -26,6 +26,10 @@ test: build run
 # tests give the same verdicts as with the tasks inlined.
 # Verilator's gate optimization is off. On the inlined bench it took most of
 # the verilation time, and the tests run as fast without it.
+# The run-time code is compiled at -O2. The run-once setup code keeps the
+# generated makefile's default of no optimization, because with coverage
+# its one function that registers the coverage points took over five
+# minutes at -O1.
 # Each compiler process stays under about 1 GB, so BUILD_JOBS compiles run
 # at once, one per core by default.
 BUILD_JOBS ?= $(JOBS)
@@ -35,7 +39,7 @@ build:
 	cd $(ROOT) && $(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
 	  --x-assign unique --x-initial unique -fno-gate --output-split 20000 --top-module tb_top $(COVERAGE_FLAGS) \
 	  -f dv/tb_top/bench.f -CFLAGS "-I$(ROOT)/dv/model" --Mdir $(OBJ) -o Vtb_top
-	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j $(BUILD_JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j $(BUILD_JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2
 
 run:
 	SEED=$(SEED) TESTS="$(TESTS)" COVERAGE_DIR="$(COVERAGE_DIR)" bash $(ROOT)/dv/tb_top/run_tests.sh $(OBJ)/Vtb_top $(BUILD_DIR)/logs $(JOBS) \
