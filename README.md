@@ -87,8 +87,8 @@ make lint test elab
 
 `make lint` runs Verilator `-Wall` and slang on each build listed in
 `rtl/*.f`. `make test` builds and runs every testbench, four at a time
-(`TEST_JOBS`), with Verilator line, branch and cover-property coverage on
-(`COVERAGE=0` turns it off), and ends with a count of passed and failed
+(`TEST_JOBS`), with Verilator line, branch and cover-property coverage off
+(`COVERAGE=1` turns it on), and ends with a count of passed and failed
 benches. A top-level test listed in `dv/tb_top/known_failures.txt` runs,
 and its failure is shown but not counted. `make elab` reads the whole
 design into Yosys and fails on a latch, a combinational loop, or an
@@ -114,6 +114,23 @@ CI then runs three more targets, each even when an earlier one failed:
 CI installs ccache, and when it is present the testbenches' C++ is
 compiled through it, with the cache in the build folder. A mutant copy
 then compiles only the objects that its changed line reaches.
+
+The top-level testbench in `dv/tb_top` is compiled by Verilator's
+generated makefile, one compiler per core (`BUILD_JOBS`), at `-O2` except
+for the run-once setup code, which the makefile leaves unoptimized. Every
+task of the bench begins with a `/*verilator no_inline_task*/` line, so
+each test becomes a function of its own. Without that line Verilator
+inlines a task into its callers, and the test dispatch grows back into one
+very large function, so a new task needs the line too.
+
+| Build | Wall time on 8 cores | Largest compiler process | Whole build at its peak | Measured by |
+|---|---|---|---|---|
+| Top-level bench | 7.3 min at a load average of about 25 (10 min of CPU time) | 0.6 GB | 2.9 GB | `make build-tb_top` |
+| Top-level bench with coverage | 6.3 min at a load average of about 30 (12 min of CPU time) | 0.8 GB | 3.1 GB | `make build-tb_top COVERAGE=1`, the build that `make coverage` makes |
+
+The 77 top-level tests took 47.9 minutes six at a time (`make run-tb_top
+JOBS=6`) at a load average of about 28, with 65 minutes of CPU time in all
+and 4.5 minutes for the longest test (`lock_recovery`).
 
 Outside CI:
 
@@ -281,13 +298,12 @@ in `doc/test_plan.rst`.
 - `make mutants` has not been run on the merged design outside CI. Benches
   other than `tb_fft` build with Verilator's `-Wno-fatal`, so a mutant of
   another elaboration check would build there.
-- The top-level bench's large generated file takes about 12 minutes and
-  up to 17 GB to compile with coverage on (`make coverage`), because the
-  test sequences are inlined into one function.
 - `.ci/run` took 38.7 minutes on a clean clone on an 8-core machine,
   against the half hour aimed at. `make lint test elab` took 21.4 minutes
   against its ten-minute aim, most of it the top-level bench's build
   (about ten minutes for its one large generated file) and run, and the
   proofs ran beside it. `make mutants` took 17.3 minutes, because a
   top-level mutant that moves code between the generated files compiles
-  the large file again.
+  the large file again. These times were taken while the top-level tests
+  were still inlined into one large function, and `.ci/run` has not been
+  timed since they were split (see the build table above).
