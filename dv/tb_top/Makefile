@@ -21,9 +21,13 @@ test: build run
 # Every task of the bench carries a no_inline_task metacomment, so each test
 # is compiled as a function of its own instead of being inlined into one
 # very large function. A new task needs the same line. Verilator warns
-# (IMPURE) on such a task because it reads and writes the module's
-# variables. The warning is off because the tasks run as coroutines and the
-# tests give the same verdicts as with the tasks inlined.
+# (IMPURE) on such a task because it writes the module's variables, which
+# its ordering of the logic does not see. The warning is off because the
+# tests give the same verdicts, and cn0_short and jitter_short the same
+# figures, as with the tasks inlined. In the generated code the logic that
+# reads such a variable (fast_fe, for one) runs on every trigger that can
+# resume a task, but a test that fails after a new task should be tried
+# with that task inlined.
 # Verilator's gate optimization is off. On the inlined bench it took most of
 # the verilation time, and the tests run as fast without it.
 # The run-time code is compiled at -O2. The run-once setup code keeps the
