@@ -21,11 +21,19 @@ test: build run
 # Every task of the bench carries a no_inline_task metacomment, so each test
 # is compiled as a function of its own instead of being inlined into one
 # very large function. A new task needs the same line. Verilator warns
-# (IMPURE) on such a task because it reads and writes the module's
-# variables. The warning is off because the tasks run as coroutines and the
-# tests give the same verdicts as with the tasks inlined.
+# (IMPURE) on such a task because it writes the module's variables, which
+# its ordering of the logic does not see. The warning is off because the
+# tests give the same verdicts, and cn0_short and jitter_short the same
+# figures, as with the tasks inlined. In the generated code the logic that
+# reads such a variable (fast_fe, for one) runs on every trigger that can
+# resume a task, but a test that fails after a new task should be tried
+# with that task inlined.
 # Verilator's gate optimization is off. On the inlined bench it took most of
 # the verilation time, and the tests run as fast without it.
+# The run-time code is compiled at -O2. The run-once setup code keeps the
+# generated makefile's default of no optimization, because with coverage
+# its one function that registers the coverage points took over five
+# minutes at -O1.
 # Each compiler process stays under about 1 GB, so BUILD_JOBS compiles run
 # at once, one per core by default.
 BUILD_JOBS ?= $(JOBS)
@@ -35,7 +43,7 @@ build:
 	cd $(ROOT) && $(VERILATOR) --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
 	  --x-assign unique --x-initial unique -fno-gate --output-split 20000 --top-module tb_top $(COVERAGE_FLAGS) \
 	  -f dv/tb_top/bench.f -CFLAGS "-I$(ROOT)/dv/model" --Mdir $(OBJ) -o Vtb_top
-	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j $(BUILD_JOBS) OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+	$(MAKE) -C $(OBJ) -f Vtb_top.mk -j $(BUILD_JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2
 
 run:
 	SEED=$(SEED) TESTS="$(TESTS)" COVERAGE_DIR="$(COVERAGE_DIR)" bash $(ROOT)/dv/tb_top/run_tests.sh $(OBJ)/Vtb_top $(BUILD_DIR)/logs $(JOBS) \
