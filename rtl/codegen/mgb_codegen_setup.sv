@@ -50,12 +50,15 @@ module mgb_codegen_setup #(
   // Justification of LFSR words
   function automatic logic [LfsrWidth-1:0] left_justify(input logic [LfsrWidth-1:0] value,
                                                         input logic [LfsrLengthWidth-1:0] length);
+    logic [LfsrWidth-1:0] result;
     if (length == '0) begin
-      return '0;
+      result = '0;
     end else if (length >= LfsrLengthWidth'(LfsrWidth)) begin
-      return value;
+      result = value;
+    end else begin
+      result = value << (LfsrLengthWidth'(LfsrWidth) - length);
     end
-    return value << (LfsrLengthWidth'(LfsrWidth) - length);
+    return result;
   endfunction
 
   function automatic logic [LfsrWidth-1:0] lfsr_step(input logic [LfsrWidth-1:0] value,

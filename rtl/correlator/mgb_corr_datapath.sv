@@ -67,13 +67,16 @@ module mgb_corr_datapath
 
   function automatic logic [AccWidth-1:0] clamp(input logic signed [AccWidth:0] sum,
                                                 output logic clamped);
+    logic [AccWidth-1:0] result;
     clamped = (sum > AccMax) || (sum < AccMin);
     if (sum > AccMax) begin
-      return AccMax[AccWidth-1:0];
+      result = AccMax[AccWidth-1:0];
     end else if (sum < AccMin) begin
-      return AccMin[AccWidth-1:0];
+      result = AccMin[AccWidth-1:0];
+    end else begin
+      result = sum[AccWidth-1:0];
     end
-    return sum[AccWidth-1:0];
+    return result;
   endfunction
 
   // Ring reads and the join of code groups

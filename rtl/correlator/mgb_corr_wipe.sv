@@ -42,14 +42,16 @@ module mgb_corr_wipe
   typedef logic signed [PartWidth-1:0] part_t;
 
   function automatic logic signed [2:0] sine(input logic [3:0] k);
+    logic signed [2:0] result;
     unique case (k)
-      4'd0, 4'd7: return 3'sd1;
-      4'd1, 4'd2, 4'd5, 4'd6: return 3'sd2;
-      4'd3, 4'd4: return 3'sd3;
-      4'd8, 4'd15: return -3'sd1;
-      4'd9, 4'd10, 4'd13, 4'd14: return -3'sd2;
-      default: return -3'sd3;
+      4'd0, 4'd7: result = 3'sd1;
+      4'd1, 4'd2, 4'd5, 4'd6: result = 3'sd2;
+      4'd3, 4'd4: result = 3'sd3;
+      4'd8, 4'd15: result = -3'sd1;
+      4'd9, 4'd10, 4'd13, 4'd14: result = -3'sd2;
+      default: result = -3'sd3;
     endcase
+    return result;
   endfunction
 
   function automatic logic signed [2:0] cosine(input logic [3:0] k);
