@@ -74,7 +74,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 ELAB_LIST ?= rtl/mgb.f
 ELAB_TOP ?= mgb_top
 
-BENCHES := tb_crossing tb_regs tb_plant model tb_loop_arith tb_loop tb_corr tb_fft tb_top
+BENCHES := tb_crossing tb_regs tb_prim tb_plant model tb_loop_arith tb_loop tb_corr tb_fft tb_top
 
 FORMAL := $(wildcard formal/*.sby)
 FORMAL_JOBS ?= 2

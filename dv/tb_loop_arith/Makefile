@@ -12,7 +12,9 @@ COVERAGE_FLAGS ?=
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage-run
 COVERAGE_ARG = $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run.dat)
 
-RTL := $(ROOT)/rtl/loop/mgb_loop_tables_pkg.sv \
+RTL := $(ROOT)/rtl/prim/mgb_normalize.sv \
+       $(ROOT)/rtl/prim/mgb_tag_pipe.sv \
+       $(ROOT)/rtl/loop/mgb_loop_tables_pkg.sv \
        $(ROOT)/rtl/loop/mgb_loop_cordic.sv \
        $(ROOT)/rtl/loop/mgb_loop_mac.sv \
        $(ROOT)/rtl/loop/mgb_loop_recip.sv \

@@ -44,45 +44,28 @@ module mgb_loop_log #(
   localparam logic [StepWidth-1:0] StepHalf = StepWidth'(1) << (RestWidth - 1);
   localparam logic [SumWidth-1:0] SumHalf = SumWidth'(1) << (ScaleShift - 1);
 
-  logic [Latency-1:0] valid_q;
-  tag_t tag_q[Latency];
+  logic [Latency-1:0] stage_valid;
 
-  // Leading one
-  logic [PositionWidth-1:0] position;
-  logic [ValueWidth-1:0] s1_value_q;
-  logic [PositionWidth-1:0] s1_position_q;
+  // Leading one and normalization
+  logic s2_valid;
+  logic s2_zero;
+  logic [PositionWidth-1:0] s2_position;
+  logic [FractionWidth-1:0] s2_fraction;
 
-  always_comb begin
-    position = '0;
-    for (int i = 1; i < ValueWidth; i++) begin
-      if (value_i[i]) begin
-        position = PositionWidth'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      s1_value_q <= value_i;
-      s1_position_q <= position;
-    end
-  end
-
-  // Normalization
-  logic [FractionWidth-1:0] fraction;
-  logic s2_zero_q;
-  logic [PositionWidth-1:0] s2_position_q;
-  logic [FractionWidth-1:0] s2_fraction_q;
-
-  assign fraction = FractionWidth'({s1_value_q, FractionWidth'(0)} >> s1_position_q);
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      s2_zero_q <= (s1_value_q == '0);
-      s2_position_q <= s1_position_q;
-      s2_fraction_q <= fraction;
-    end
-  end
+  mgb_normalize #(
+      .ValueWidth   (ValueWidth),
+      .PositionWidth(PositionWidth),
+      .FractionWidth(FractionWidth)
+  ) u_normalize (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .value_i    (value_i),
+      .out_valid_o(s2_valid),
+      .zero_o     (s2_zero),
+      .position_o (s2_position),
+      .fraction_o (s2_fraction)
+  );
 
   // Table
   logic [IndexWidth-1:0] index;
@@ -92,15 +75,15 @@ module mgb_loop_log #(
   logic [SlopeWidth-1:0] s3_slope_q;
   logic [RestWidth-1:0] s3_rest_q;
 
-  assign index = s2_fraction_q[FractionWidth-1-:IndexWidth];
+  assign index = s2_fraction[FractionWidth-1-:IndexWidth];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      s3_zero_q <= s2_zero_q;
-      s3_position_q <= s2_position_q;
+    if (s2_valid) begin
+      s3_zero_q <= s2_zero;
+      s3_position_q <= s2_position;
       s3_base_q <= LogBase[index];
       s3_slope_q <= LogSlope[index];
-      s3_rest_q <= s2_fraction_q[RestWidth-1:0];
+      s3_rest_q <= s2_fraction[RestWidth-1:0];
     end
   end
 
@@ -113,7 +96,7 @@ module mgb_loop_log #(
   assign step = SlopeWidth'((StepWidth'(s3_slope_q) * StepWidth'(s3_rest_q) + StepHalf) >> RestWidth);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
+    if (stage_valid[2]) begin
       s4_zero_q <= s3_zero_q;
       s4_position_q <= s3_position_q;
       s4_log_fraction_q <= s3_base_q + FractionWidth'(step);
@@ -127,7 +110,7 @@ module mgb_loop_log #(
   logic [FractionProductWidth-1:0] s5_low_product_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
+    if (stage_valid[3]) begin
       s5_zero_q <= s4_zero_q;
       s5_position_product_q <= PositionProductWidth'(s4_position_q) *
           PositionProductWidth'(LogScale);
@@ -148,45 +131,35 @@ module mgb_loop_log #(
       ScaleShift);
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
+    if (stage_valid[4]) begin
       s6_zero_q  <= s5_zero_q;
       s6_level_q <= level;
     end
   end
 
   // Valid and tag
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      for (int i = 0; i < Latency; i++) begin
-        tag_q[i] <= '0;
-      end
-    end else begin
-      valid_q  <= {valid_q[Latency-2:0], in_valid_i};
-      tag_q[0] <= tag_i;
-      for (int i = 1; i < Latency; i++) begin
-        tag_q[i] <= tag_q[i-1];
-      end
-    end
-  end
+  mgb_tag_pipe #(
+      .tag_t  (tag_t),
+      .Latency(Latency)
+  ) u_tag_pipe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(in_valid_i),
+      .tag_i     (tag_i),
+      .valid_o   (stage_valid),
+      .tag_o     (tag_o)
+  );
 
-  assign out_valid_o = valid_q[Latency-1];
+  assign out_valid_o = stage_valid[Latency-1];
   assign zero_o = s6_zero_q;
   assign level_o = s6_level_q;
-  assign tag_o = tag_q[Latency-1];
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, Latency
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> tag_o == $past(
-      tag_i, Latency
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[2] |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid[2] |->
                    (FractionWidth + 1)'(s3_base_q) + (FractionWidth + 1)'(step) <
                    (FractionWidth + 1)'(1) << FractionWidth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid == stage_valid[1]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_o));
 `endif
 

@@ -30,45 +30,28 @@ module mgb_loop_recip #(
   localparam int unsigned Latency = 3;
   localparam int unsigned IndexWidth = 6;
 
-  logic [Latency-1:0] valid_q;
-  tag_t tag_q[Latency];
+  logic [Latency-1:0] stage_valid;
 
-  // Leading one
-  logic [PositionWidth-1:0] position;
-  logic [OperandWidth-1:0] s1_operand_q;
-  logic [PositionWidth-1:0] s1_position_q;
+  // Leading one and normalization
+  logic s2_valid;
+  logic s2_zero;
+  logic [PositionWidth-1:0] s2_position;
+  logic [FractionWidth-1:0] s2_fraction;
 
-  always_comb begin
-    position = '0;
-    for (int i = 1; i < OperandWidth; i++) begin
-      if (operand_i[i]) begin
-        position = PositionWidth'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      s1_operand_q  <= operand_i;
-      s1_position_q <= position;
-    end
-  end
-
-  // Normalization
-  logic [FractionWidth-1:0] fraction;
-  logic s2_zero_q;
-  logic [PositionWidth-1:0] s2_position_q;
-  logic [FractionWidth-1:0] s2_fraction_q;
-
-  assign fraction = FractionWidth'({s1_operand_q, FractionWidth'(0)} >> s1_position_q);
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[0]) begin
-      s2_zero_q <= (s1_operand_q == '0);
-      s2_position_q <= s1_position_q;
-      s2_fraction_q <= fraction;
-    end
-  end
+  mgb_normalize #(
+      .ValueWidth   (OperandWidth),
+      .PositionWidth(PositionWidth),
+      .FractionWidth(FractionWidth)
+  ) u_normalize (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .value_i    (operand_i),
+      .out_valid_o(s2_valid),
+      .zero_o     (s2_zero),
+      .position_o (s2_position),
+      .fraction_o (s2_fraction)
+  );
 
   // Table
   logic [IndexWidth-1:0] index;
@@ -77,51 +60,39 @@ module mgb_loop_recip #(
   logic [FractionWidth-1:0] s3_fraction_q;
   logic [SeedWidth-1:0] s3_seed_q;
 
-  assign index = s2_fraction_q[FractionWidth-1-:IndexWidth];
+  assign index = s2_fraction[FractionWidth-1-:IndexWidth];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[1]) begin
-      s3_zero_q <= s2_zero_q;
-      s3_position_q <= s2_position_q;
-      s3_fraction_q <= s2_fraction_q;
+    if (s2_valid) begin
+      s3_zero_q <= s2_zero;
+      s3_position_q <= s2_position;
+      s3_fraction_q <= s2_fraction;
       s3_seed_q <= RecipSeed[index];
     end
   end
 
   // Valid and tag
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      for (int i = 0; i < Latency; i++) begin
-        tag_q[i] <= '0;
-      end
-    end else begin
-      valid_q  <= {valid_q[Latency-2:0], in_valid_i};
-      tag_q[0] <= tag_i;
-      for (int i = 1; i < Latency; i++) begin
-        tag_q[i] <= tag_q[i-1];
-      end
-    end
-  end
+  mgb_tag_pipe #(
+      .tag_t  (tag_t),
+      .Latency(Latency)
+  ) u_tag_pipe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(in_valid_i),
+      .tag_i     (tag_i),
+      .valid_o   (stage_valid),
+      .tag_o     (tag_o)
+  );
 
-  assign out_valid_o = valid_q[Latency-1];
+  assign out_valid_o = stage_valid[Latency-1];
   assign zero_o = s3_zero_q;
   assign position_o = s3_position_q;
   assign mantissa_o = {1'b1, s3_fraction_q};
   assign seed_o = s3_seed_q;
-  assign tag_o = tag_q[Latency-1];
 
 `ifndef SYNTHESIS
   // Assertions
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, Latency
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> tag_o == $past(
-      tag_i, Latency
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[0] |-> s1_operand_q == '0 ||
-                   s1_operand_q >> s1_position_q == OperandWidth'(1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid == stage_valid[1]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_o));
 `endif
 
