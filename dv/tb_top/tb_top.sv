@@ -227,6 +227,7 @@ module tb_top;
   `include "tb_top_tests_handover.svh"
   `include "tb_top_tests_cn0.svh"
   `include "tb_top_tests_acq_stress.svh"
+  `include "tb_top_tests_cover.svh"
   `include "tb_top_run.svh"
 
   // ---------------------------------------------------------------- test selection

@@ -68,6 +68,7 @@ task automatic run_test(string name);
     "acq_dump_slow_axi": test_acq_dump_slow_axi();
     "acq_noise_lags": test_acq_noise_lags();
     "acq_segment_start_race": test_acq_segment_start_race();
+    "acq_capture_restart", "data_bit_interval": run_cover_test(name);
     default: begin
       bit found;
       run_sweep_test(name, found);
