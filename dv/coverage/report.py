@@ -58,24 +58,6 @@ def simulation_only_lines(path):
     return lines
 
 
-def returning_function_lines(path):
-    """Lines of the functions whose body has a return statement."""
-    lines = set()
-    start = None
-    with open(os.path.join(ROOT, path)) as source:
-        text = source.read().split("\n")
-    for number, line in enumerate(text, 1):
-        code = line.split("//")[0]
-        if start is None and re.search(r"^\s*function\b", code):
-            start = number
-        elif start is not None and re.search(r"\bendfunction\b", code):
-            body = "\n".join(part.split("//")[0] for part in text[start - 1:number])
-            if re.search(r"\breturn\b", body):
-                lines.update(range(start, number + 1))
-            start = None
-    return lines
-
-
 class Exclusion:
     def __init__(self, number, path, where, reason):
         self.number = number
@@ -85,7 +67,7 @@ class Exclusion:
         self.used = set()
         self.lines = None
         self.pattern = None
-        if where in ("*", "simulation-only", "returning-function"):
+        if where in ("*", "simulation-only"):
             pass
         elif re.fullmatch(r"\d+(-\d+)?", where):
             first, _, last = where.partition("-")
@@ -101,11 +83,9 @@ class Exclusion:
             return False
         if self.where == "*":
             return True
-        if self.where in ("simulation-only", "returning-function"):
+        if self.where == "simulation-only":
             if path not in self.cache:
-                finder = (simulation_only_lines if self.where == "simulation-only"
-                          else returning_function_lines)
-                self.cache[path] = finder(path)
+                self.cache[path] = simulation_only_lines(path)
             return line in self.cache[path]
         if self.lines is not None:
             return line in self.lines
