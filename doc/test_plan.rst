@@ -26,6 +26,11 @@ tb_crossing    The sample crossing and the handshake: random clock ratios in
 tb_regs        Every macro of ``sw/include/mgb_regs.h`` against the package
                constants and against the host unit driven through the
                header's own offsets.
+tb_prim        The arithmetic primitives ``mgb_normalize`` and
+               ``mgb_tag_pipe`` against computations of their own: every
+               value of the narrow widths, the powers of two and their
+               neighbours and 250,000 random values of the wide ones, with
+               random gaps between inputs and a reset in mid-traffic.
 tb_plant       The testbench's own front-end model, AXI4-Lite BFM and AXI4
                memory model, before they are trusted at the top level.
 model          The reference model alone: sine table, C/A codes, reloads,
@@ -188,6 +193,8 @@ host_next_visit        next-visit, late, on-target and replaced host commands,
 host_command_race      host commands racing a commit of the same channel,
                        cancelled before its visit, applied or stale after it
 corner_data_bit        data-bit transition inside a coherent interval
+data_bit_interval      the same with 20- and 7-period integrations, counted
+                       from consecutive dumps (``cp_data_bit_inside``)
 reset_fe_alone         front-end reset alone in mid-traffic, first access
 reset_core_alone       core reset alone in mid-traffic, first access
 fe_reset_pending       front-end reset with commits, commands and the epoch
@@ -364,6 +371,11 @@ acq_index_wide         a capture and search past sample 2^24 (block 32,768),
                        in ``make acq`` because the run-up takes minutes
 acq_fe_restart         a capture armed after a front-end reset, on the
                        restarted sample index
+acq_capture_restart    a front-end reset while a capture is armed and while
+                       it runs. Each ends with outcome 5, no snapshot, the
+                       capture-cancelled event with the front-end flag, the
+                       FE_RESTART interrupt and START refused, and a capture
+                       after them completes
 acq_segment_refused    START with SEGMENT set refused with ``G`` zero, with
                        two codes or none, with code 0 on a memory code of
                        2,047 chips or on an LFSR code, and with ``Q`` at the
@@ -595,6 +607,35 @@ blocks                                   visits_bmc
 The visit-order, release and progress properties and the held-slot write
 were not shown to fail, because their faults need traces longer than the
 bounded tasks reach.
+
+Coverage
+--------
+
+``make coverage`` builds every bench except ``model`` and ``tb_plant``
+again with Verilator line, branch and cover-property coverage in
+``build/coverage-build``, runs them as ``make test`` does, and merges the
+data of ``rtl/`` with ``verilator_coverage``. Each place in the source
+counts once, whatever the parameters of the module copies that reach it.
+The target fails below 90 % of lines or of branches, on a cover point of
+``dv/coverage/cover_points.txt`` that no run hit, on a module with logic
+that no bench reaches, and on an exclusion of ``dv/coverage/exclusions.txt``
+that has no reason or excludes nothing. Missed lines and branches are
+listed in ``build/coverage-build/coverage/gaps.txt``.
+
+The exclusions are code that only simulation sees (assertions and their
+bookkeeping), empty default arms, three default arms of state registers
+whose every encoding has its own arm, and three 32-bit counts that would
+saturate only after 2^32 events. Lines inside functions are measured, so
+functions are written with one exit (a result variable and one ``return``
+at the end). Verilator 5.052 counts no line of a function that returns
+from inside an arm, and such a line shows as missed.
+
+The last complete ``make coverage`` gave 99.6 % of lines (5,474 of 5,496)
+and 98.1 % of branches (1,975 of 2,013) with 23 of 24 cover points hit, on
+the design before lines inside functions were measured and before
+``acq_capture_restart`` and ``data_bit_interval`` were added. It has not
+been repeated on the current design. On the coverage build,
+``acq_capture_restart`` passes and hits ``cp_capture_restart``.
 
 Mutants
 -------

@@ -85,22 +85,26 @@ The test command, which CI runs first, is
 make lint test elab
 ```
 
-`make lint` runs Verilator `-Wall` and slang on each build listed in
-`rtl/*.f`. `make test` builds and runs every testbench, four at a time
-(`TEST_JOBS`), with Verilator line, branch and cover-property coverage on
-(`COVERAGE=0` turns it off), and ends with a count of passed and failed
-benches. A top-level test listed in `dv/tb_top/known_failures.txt` runs,
-and its failure is shown but not counted. `make elab` reads the whole
-design into Yosys and fails on a latch, a combinational loop, or an
-undriven or multiply driven net.
+`make lint` runs Verilator `-Wall` and slang on each build that a file
+list `rtl/*.f` names on its `// top:` line. `make test` builds and runs
+every testbench, four at a time (`TEST_JOBS`), with coverage off, and ends
+with a count of passed and failed benches. A top-level test listed in
+`dv/tb_top/known_failures.txt` runs, and its failure is shown but not
+counted. `make elab` reads the whole design into Yosys and fails on a
+latch, a combinational loop, or an undriven or multiply driven net.
 
-CI then runs three more targets, each even when an earlier one failed:
+CI also runs three more targets, each even when an earlier one failed.
+The proofs run beside the tests, and coverage and the mutants after them.
 
-- `make coverage` merges the coverage data of `make test` and reports
-  line and branch coverage of `rtl/` per unit and in total. It fails
-  below 90 % of either, on an exclusion of `dv/coverage/exclusions.txt`
-  without a reason, and on a cover point of `dv/coverage/cover_points.txt`
-  that no run hit.
+- `make coverage` builds and runs the benches again with Verilator line,
+  branch and cover-property coverage on (`make test COVERAGE=1`) in a
+  folder of its own, `build/coverage-build`, whenever its data is missing
+  or older than the sources. It then reports line and branch coverage of
+  `rtl/` per unit and in total, and lists every missed line and branch in
+  `build/coverage-build/coverage/gaps.txt`. It fails below 90 % of either,
+  on a cover point of `dv/coverage/cover_points.txt` that no run hit, on a
+  module with logic that no bench reaches, and on an exclusion of
+  `dv/coverage/exclusions.txt` without a reason or that excludes nothing.
 - `make formal FORMAL_OPEN=skip` runs the SymbiYosys proofs of the
   crossing, sample conservation and the scheduler, and prints each task's
   result and time. The two tasks of `formal/open_tasks.txt`, which do not
@@ -156,7 +160,7 @@ Python 3 with NumPy.
 | Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes), before the ranking stage |
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
-| Coverage of `rtl/`, lines and branches | 99.6 % (5,474 of 5,496) and 98.1 % (1,975 of 2,013), 23 of 24 cover points hit | 90 % each, every cover point | `make coverage` |
+| Coverage of `rtl/`, lines and branches, before lines inside functions were measured | 99.6 % (5,474 of 5,496) and 98.1 % (1,975 of 2,013), 23 of 24 cover points hit | 90 % each, every cover point | `make coverage` |
 | Formal proofs that finish | crossing (unbounded), conservation at 20 cycles, scheduler visits at 44 cycles, with their covers, in 344 s | | `make formal FORMAL_OPEN=skip` |
 | Synthesis, full size, slow corner, before placement | 496,004 cells, 108,318 µm², 20 macros | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +42 ps (loop engine bit-sync count), 253 endpoints under 300 ps | 0 or more | `make synth` |
@@ -245,12 +249,14 @@ in `doc/test_plan.rst`.
   the old count. Those blocks are counted in BLOCKS_LOST but get no
   block-lost event, and when more than two restarts merge only their total
   is known. Only a two-way merge is tested (`fe_reset_merge`).
-- `make coverage` fails: the cover point `cp_capture_restart` (a capture
-  ended by a front-end restart) is hit by no test. Coverage is therefore
-  not in CI, and `make test` builds without coverage by default. Points
-  inside functions that return early (107) are excluded because Verilator
-  5.052 does not count them, so those lines are unmeasured. The data-bit
-  transition inside a coherent interval has no cover point.
+- Coverage has not been measured to its end since the exclusion of
+  lines inside early-returning functions was dropped and the tests
+  `acq_capture_restart` and `data_bit_interval` were added, so the
+  coverage row above is that of the earlier design, with those lines
+  excluded. `acq_capture_restart` passes and hits `cp_capture_restart`
+  on the coverage build. Eight functions of the acquisition engine and the
+  loop discriminator still return from inside an arm, and their arms will
+  count as missed lines until they are rewritten with one exit.
 - `make formal` fails: the per-block progress bound has no finished
   proof (its unbounded proof times out at 600 s and no bounded check
   reaches its 288 cycles), and the ingest's `reported` task times out at
