@@ -635,7 +635,9 @@ and 98.1 % of branches (1,975 of 2,013) with 23 of 24 cover points hit, on
 the design before lines inside functions were measured and before
 ``acq_capture_restart`` and ``data_bit_interval`` were added. It has not
 been repeated on the current design. On the coverage build,
-``acq_capture_restart`` passes and hits ``cp_capture_restart``.
+``acq_capture_restart`` passes and hits ``cp_capture_restart``, and
+``data_bit_interval`` passes and hits ``cp_data_bit_inside`` (four of
+five 20-period and two of 19 seven-period integrations hold a transition).
 
 Mutants
 -------

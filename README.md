@@ -253,8 +253,9 @@ in `doc/test_plan.rst`.
   lines inside early-returning functions was dropped and the tests
   `acq_capture_restart` and `data_bit_interval` were added, so the
   coverage row above is that of the earlier design, with those lines
-  excluded. `acq_capture_restart` passes and hits `cp_capture_restart`
-  on the coverage build. Eight functions of the acquisition engine and the
+  excluded. On the coverage build `acq_capture_restart` passes and hits
+  `cp_capture_restart`, and `data_bit_interval` passes and hits
+  `cp_data_bit_inside`. Eight functions of the acquisition engine and the
   loop discriminator still return from inside an arm, and their arms will
   count as missed lines until they are rewritten with one exit.
 - `make formal` fails: the per-block progress bound has no finished
