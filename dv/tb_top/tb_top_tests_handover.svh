@@ -20,14 +20,13 @@ localparam int HandoverBins = 3;
 // 1e-7 per cell or 1 % over the 83,968 cells of a 41-bin search.
 localparam real HandoverPeakThreshold = 6.0;
 
-// Lock bounds of the test plan's hardware-loop tests (0.1 cycle, 0.15 chip,
-// C/N0 within 3 dB). The frequency bound follows from the PLL gain: in lock
+// Lock bounds of the test plan's hardware-loop tests (0.1 cycle, 0.15 chip).
+// The frequency bound follows from the PLL gain: in lock
 // the NCO rate is the integrator plus K1 = 1.414 Bn / 0.53 Hz per cycle times
 // the phase error, so 0.1 cycle allows K1 / 10 Hz, and we add 1 Hz for the
 // integrator.
 localparam real HandoverPhaseLimit = 0.1;
 localparam real HandoverCodeLimit = 0.15;
-localparam real HandoverCn0Limit = 3.0;
 
 // The Costas discriminator of one prompt has a noise of
 // 1 / sqrt(2 C/N0 T) rad, 0.02 cycle at 45 dB-Hz and 1 ms
@@ -158,9 +157,9 @@ endfunction
 // From the first commit's target on, the channel is locked from the first
 // measurement after which every measurement shows the PLL lock flag and
 // phase, frequency and code inside their bounds. That must happen within
-// limit_ms, and the last measurement must also report code lock and a
-// plausible C/N0.
-function automatic void handover_judge(handover_chan_t h, real cn0, real limit_ms);
+// limit_ms, and the last measurement must also report code lock, and the
+// C/N0 windows of W = 2^cn0_window updates must pass the status check.
+function automatic void handover_judge(handover_chan_t h, int cn0_window, real limit_ms);
   real freq_limit = 1.414 * h.pll_hz / 0.53 * HandoverPhaseLimit + 1.0;
   longint unsigned start = 512 * h.first_target;
   longint unsigned limit_sample = start + longint'(limit_ms * 1.0e-3 * fs_model);
@@ -219,8 +218,7 @@ function automatic void handover_judge(handover_chan_t h, real cn0, real limit_m
   expect_true(costas_rms <= HandoverCostasLimit, $sformatf("channel %0d: Costas error %0.4f cycle rms in the dumps",
                                                            h.channel, costas_rms));
   expect_true(status_code_lock(last), $sformatf("channel %0d: code lock not reported at the end", h.channel));
-  if (fabs(status_cn0(last) - cn0) > HandoverCn0Limit)
-    fail($sformatf("channel %0d: C/N0 reported %0.2f dB-Hz, the signal has %0.1f", h.channel, status_cn0(last), cn0));
+  check_cn0_status(h.channel, h.sat, cn0_window);
 endfunction
 
 // ---------------------------------------------------------------- acq_handover
@@ -348,7 +346,7 @@ task automatic test_acq_handover();
     handover_recommit(handover_chans[k], handover_cfg(0, handover_chans[k].prn, 0, ProfilePullIn));
   if (last_block_done < target + run_blocks_total) run_checked(target + run_blocks_total - last_block_done);
   finish_checked();
-  foreach (handover_chans[k]) handover_judge(handover_chans[k], cn0, limit_ms);
+  foreach (handover_chans[k]) handover_judge(handover_chans[k], Cn0Window, limit_ms);
 endtask
 
 // ---------------------------------------------------------------- acq_handover_segment
@@ -477,5 +475,5 @@ task automatic test_acq_handover_segment();
   set_epochs(1'b1, 512 * (target + 4) + 301, 2048);
   if (last_block_done < target + run_blocks_total) run_checked(target + run_blocks_total - last_block_done);
   finish_checked();
-  handover_judge(h, cn0, limit_ms);
+  handover_judge(h, d.cn0_window, limit_ms);
 endtask

@@ -446,11 +446,119 @@ task automatic finish_checked();
   take_loop_records();
 endtask
 
-// The last measurement of every watched channel reports PLL and code lock
-// and a C/N0 within 5.5 dB of the signal's: one window of 32 updates lies
-// within four spreads of about 1.2 dB (loop engine specification, "C/N0
-// estimate"), and the correlator loses about 0.5 dB.
-function automatic void check_final_status(real cn0);
+// ---------------------------------------------------------------- C/N0 against the truth
+// The specification bounds the estimate for windows of 32 updates or more
+localparam int Cn0Window = 5;
+
+// Bias and spread of one window of 32 updates, from the loop engine
+// specification's section "C/N0 estimate", by integration (1, 2, 4, 5, 10
+// and 20 periods) and C/N0 (30 to 50 dB-Hz in 5 dB steps)
+real cn0_spec_bias[6][5] = '{'{-3.32, -0.09, 0.00, -0.05, 0.02}, '{-0.50, 0.01, -0.02, -0.00, 0.01},
+                             '{-0.10, -0.02, -0.00, -0.01, -0.07}, '{0.00, 0.03, -0.03, 0.03, -0.01},
+                             '{0.00, -0.01, -0.02, 0.03, -0.04}, '{-0.04, 0.05, 0.04, -0.01, -0.05}};
+real cn0_spec_spread[6][5] = '{'{10.31, 1.89, 1.28, 1.16, 1.11}, '{3.78, 1.38, 1.18, 1.14, 1.14},
+                               '{1.56, 1.24, 1.16, 1.14, 1.10}, '{1.44, 1.17, 1.12, 1.10, 1.13},
+                               '{1.27, 1.18, 1.15, 1.10, 1.13}, '{1.15, 1.13, 1.18, 1.12, 1.12}};
+
+// The C/N0 of the prompt is the signal's less the correlator's losses. The
+// three-level carrier table keeps 2.937 of its rms 3, 0.185 dB, and the 4-bit
+// samples of a 6-level noise keep a gain of 0.988 against an rms of 5.962,
+// 0.050 dB (both by integration over the carrier phase and the Gaussian
+// noise). The other satellites add their power to the noise, and the code
+// offset of the prompt takes 1 - |tau| off the amplitude.
+localparam real CarrierTableLoss = 0.185;
+localparam real QuantizationLoss = 0.050;
+
+// The front-end model's noise, per component, which no top-level test changes
+localparam real FrontEndNoiseSigma = 6.0;
+
+// The status check averages this many of a channel's last C/N0 windows
+localparam int StatusWindows = 4;
+
+// Satellites a test has switched off, left out of the other satellites' noise
+bit sat_removed[int];
+
+function automatic void set_sat_enable(int sat, bit on);
+  void'(mgb_fe_sat_enable(fe_handle, sat, on));
+  sat_removed[sat] = !on;
+endfunction
+
+// C/N0 of a satellite in the front-end model, from its amplitude
+function automatic real front_end_cn0(int sat);
+  real amplitude = mgb_fe_sat_amplitude(fe_handle, sat);
+  return 10.0 * $log10(amplitude * amplitude * fs_model / (2.0 * FrontEndNoiseSigma * FrontEndNoiseSigma));
+endfunction
+
+// The prompt's C/N0 of a satellite, for a given loss from the code offset
+function automatic real prompt_cn0_of(int sat, real offset_loss);
+  real others = 0.0;
+  for (int s = 0; s < 16; s++)
+    if (s != sat && mgb_fe_code_length(fe_handle, s) > 0 && !(sat_removed.exists(s) && sat_removed[s]))
+      others += 10.0 ** (front_end_cn0(s) / 10.0);
+  return front_end_cn0(sat) - CarrierTableLoss - QuantizationLoss - 10.0 * $log10(1.0 + others / fs_model) +
+         offset_loss;
+endfunction
+
+// Mean error of the last StatusWindows C/N0 windows of a channel against
+// the prompt's C/N0, within the specification's bias bound plus three
+// spreads over sqrt(K). A window closes where the reported value changes.
+// The integration time comes from the spacing of the channel's last dumps.
+// For a window of W updates the spread of the table is scaled by
+// sqrt(32 / W), and the bias bound of 32 updates is kept.
+function automatic void check_cn0_status(int c, int sat, int window = Cn0Window);
+  int closes[$];
+  int mine[$];
+  longint unsigned dump_last = 0, dump_before = 0;
+  real last_value = 0.0, mean = 0.0, loss = 0.0, truth, limit, spread, bias, bound;
+  real length = real'(mgb_fe_code_length(fe_handle, sat));
+  int periods, row, column, n = 0;
+  foreach (meas_kept[k]) begin
+    if (int'(meas_kept[k].header.channel) != c) continue;
+    mine.push_back(k);
+    if (status_cn0(meas_kept[k]) != last_value) closes.push_back(mine.size() - 1);
+    last_value = status_cn0(meas_kept[k]);
+  end
+  foreach (dumps_kept[k])
+    if (int'(dumps_kept[k].header.channel) == c && dumps_kept[k].header.flags == 0) begin
+      dump_before = dump_last;
+      dump_last = dumps_kept[k].beat1;
+    end
+  if (closes.size() < StatusWindows + 1 || dump_before == 0) begin
+    fail($sformatf("channel %0d: %0d C/N0 windows closed, the status check needs %0d after the first", c,
+                   closes.size(), StatusWindows));
+    return;
+  end
+  periods = $rtoi(real'(dump_last - dump_before) / fs_model * 1.0e3 + 0.5);
+  row = cn0_row(periods);
+  for (int k = closes.size() - StatusWindows; k < closes.size(); k++)
+    mean += status_cn0(meas_kept[mine[closes[k]]]);
+  mean /= StatusWindows;
+  // code offset over the windows averaged
+  for (int k = closes[closes.size() - StatusWindows - 1]; k <= closes[closes.size() - 1]; k++) begin
+    mgb_record_t m = meas_kept[mine[k]];
+    truth_t t = truth_at(sat, m.beat1);
+    real tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
+    tau = tau - length * $floor(tau / length + 0.5);
+    loss += 20.0 * $log10(1.0 - fabs(tau));
+    n++;
+  end
+  truth = prompt_cn0_of(sat, loss / n);
+  column = cn0_column(truth);
+  spread = cn0_spec_spread[row][column] * $sqrt(32.0 / real'(2 ** window));
+  bias = mean - truth;
+  bound = (truth < 32.5 ? 0.6 : 0.5);
+  limit = bound + 3.0 * spread / $sqrt(real'(StatusWindows));
+  $display("CN0_STATUS channel=%0d sat=%0d prompt=%0.2f periods=%0d window=%0d windows=%0d mean=%0.2f error=%0.2f bound=%0.2f",
+           c, sat, truth, periods, 2 ** window, StatusWindows, mean, bias, limit);
+  if (truth < 32.5 && periods == 1) return;
+  if (fabs(bias) > limit)
+    fail($sformatf("channel %0d: mean C/N0 %0.2f dB-Hz over its last %0d windows, the prompt has %0.2f, error %0.2f dB past %0.2f dB",
+                   c, mean, StatusWindows, truth, bias, limit));
+endfunction
+
+// The last measurement of every watched channel reports PLL and code lock,
+// and its C/N0 windows pass the status check
+function automatic void check_final_status(int window = Cn0Window);
   mgb_record_t last[int];
   foreach (meas_kept[k]) last[int'(meas_kept[k].header.channel)] = meas_kept[k];
   for (int c = 0; c < MaxChannels; c++) begin
@@ -461,8 +569,7 @@ function automatic void check_final_status(real cn0);
     end
     expect_true(status_pll_lock(last[c]), $sformatf("channel %0d: PLL lock not reported at the end", c));
     expect_true(status_code_lock(last[c]), $sformatf("channel %0d: code lock not reported at the end", c));
-    if (fabs(status_cn0(last[c]) - cn0) > 5.5)
-      fail($sformatf("channel %0d: C/N0 reported %0.2f dB-Hz, the signal has %0.1f", c, status_cn0(last[c]), cn0));
+    check_cn0_status(c, meas_channel_sat[c], window);
   end
 endfunction
 
@@ -606,7 +713,7 @@ task automatic run_pull_in(real ferr[6], real cerr[6], int profile = ProfilePull
   watchdog_core = 64'd18_000_000;
   run_checked(test_blocks(6400));
   finish_checked();
-  check_final_status(45.0);
+  check_final_status();
   note($sformatf("pull-in: %0d measurements checked, worst phase %0.3f cycles, worst code %0.3f chips",
                  meas_checked, worst_phase, worst_code));
   expect_true(meas_checked > 6 * 100, "too few measurements checked for lock");
@@ -656,7 +763,7 @@ task automatic test_hw_epoch_edge();
   run_checked(test_blocks(1000));
   finish_checked();
   count_edge_dumps(offsets);
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 function automatic void count_edge_dumps(int offsets[4]);
@@ -773,7 +880,7 @@ task automatic test_hw_handover();
                                        rec.beat6));
   end
   expect_true(init_seen > 0, "no measurement of channel 7 right after the handover");
-  check_final_status(46.0);
+  check_final_status();
 endtask
 
 // ---------------------------------------------------------------- hw_fe_overflow
@@ -808,7 +915,7 @@ task automatic test_hw_fe_overflow();
   expect_counter(RegFifoDrops, "FIFO_DROPS", 1'b1);
   expect_true(blocks_lost > 0, "no block lost in the overflows");
   check_invalid_dumps();
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 function automatic void check_invalid_dumps();
@@ -892,7 +999,7 @@ task automatic test_hw_data_bit();
     check_data_bits(c, c, 1'b0);
     check_edges_on_boundaries(c, c, periods);
   end
-  check_final_status(50.0);
+  check_final_status();
 endtask
 
 // ---------------------------------------------------------------- hw_mode_switch
@@ -1054,7 +1161,7 @@ task automatic test_bit_sync();
   run_checked(test_blocks(4000));
   finish_checked();
   for (int k = 0; k < 3; k++) check_data_bits(k + 10, k, 1'b1);
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 // Walks the measurements of a channel with the boundary of the dump each one
@@ -1136,7 +1243,7 @@ task automatic test_loss_of_lock();
   set_epochs(1'b1, 512 * (target + 4) + 64, 2048);
   lock_from_sample = 512 * (target + 800);
   run_checked(test_blocks(1200));
-  void'(mgb_fe_sat_enable(fe_handle, 0, 0));
+  set_sat_enable(0, 1'b0);
   read_block_index(removed);
   meas_channel_sat[4] = -1;
   run_checked(test_blocks(1600));
@@ -1153,7 +1260,7 @@ task automatic test_loss_of_lock();
   expect_true(!code_after, "code lock still reported 300 ms after the signal was removed");
   expect_true(cn0_after < 35.0, "C/N0 report did not fall after the signal was removed");
   meas_channel_sat[4] = -1;
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 // ---------------------------------------------------------------- jitter
@@ -1190,7 +1297,7 @@ function automatic void take_jitter_records();
     jitter_phase[c].push_back(2.0 * 3.14159265358979 * e);
     jitter_code[c].push_back(ce);
   end
-  while (seen_dumps.size() > 0) void'(seen_dumps.pop_front());
+  while (seen_dumps.size() > 0) dumps_kept.push_back(seen_dumps.pop_front());
 endfunction
 
 // Pooled variance about each channel's mean, and the relative standard error
@@ -1268,7 +1375,7 @@ task automatic run_jitter(int channels, longint unsigned settle_blocks, longint 
            pll_theory, pll_sigma / pll_theory, pll_error, pll_n);
   $display("JITTER dll_chips=%0.6f theory_chips=%0.6f ratio=%0.3f stat_error=%0.3f samples=%0d", dll_sigma,
            dll_theory, dll_sigma / dll_theory, dll_error, dll_n);
-  check_final_status(cn0);
+  check_final_status();
   expect_true(meas_checked > channels * 100, "too few measurements checked for lock");
   if (full) begin
     expect_true(pll_error < 0.07, $sformatf("PLL jitter estimate has a statistical error of %0.3f", pll_error));
