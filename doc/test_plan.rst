@@ -212,7 +212,7 @@ command where the engine must. Where a channel tracks a satellite, every
 measurement after a settling time is checked against the front-end model's
 truth: carrier phase within 0.1 cycle (modulo half a cycle, the Costas
 ambiguity) and code phase within 0.15 chip. At the end such a channel must
-report PLL lock, code lock and a C/N0 within 3 dB of the signal's. Most
+report PLL lock and code lock, and pass the C/N0 status check. Most
 tests run at 2.048 Msps with the front-end clock faster than the core
 clock, so four blocks make a millisecond. The profiles are computed from
 noise bandwidths by the rules of the loop engine specification
@@ -264,7 +264,54 @@ loss_of_lock           signal removed: both lock flags clear and C/N0 falls
                        below 35 dB-Hz within 300 ms, the other channel holds
 jitter_short           the jitter setup for 0.2 s after settling, lock and
                        bit-exactness only
+cn0_short              one channel each at 30, 35, 40, 45 and 50 dB-Hz with 2,
+                       10, 5, 4 and 1 periods, static and dynamic Doppler
+                       alternating, against the C/N0 bound below
+realign_four,          every offset of the first boundary from the bit edges
+realign_five           with 4 and 5 periods: a realigning command, no bit
+                       edge inside an integration after sync, data bits
+lock_recovery          signals gone for 100 and 400 ms: both lock flags drop
+                       and come back, tracking and data bits after the return
+pull_in_sweep_short    both PLL orders from +250 and -250 Hz with +0.5 and
+                       -0.5 chip, against the pull-in bound below
 =====================  =======================================================
+
+The C/N0 status check takes a channel's last four C/N0 windows (a window
+closes where the reported value changes) and compares their mean with the
+C/N0 of the prompt. That is the front-end model's C/N0 for the satellite
+less the carrier table's 0.185 dB, the quantization's 0.050 dB, the other
+satellites' power added to the noise and the code offset's
+``20 log10(1 - |tau|)`` over the measurements inside each window. The mean error must lie
+within the loop engine specification's bias bound (0.5 dB, 0.6 dB at
+30 dB-Hz) plus three times the table's spread over ``sqrt(4)``. The
+integration time comes from the spacing of the channel's last two valid
+dumps. For a window of ``W`` updates other than 32 the spread is scaled by
+``sqrt(32 / W)`` and the bias bound is kept, which the specification does
+not state for such windows. Fewer than four windows fail the check.
+
+Hardware-loop sweeps
+--------------------
+
+``make cn0-sweep`` runs ``cn0_sweep_<N>`` (static Doppler) and
+``cn0_sweep_<N>d`` (a Doppler ramp of 6 Hz/s, third-order PLL) for
+``N`` of 1, 2, 4, 5, 10 and 20 periods, each with five channels at 30, 35,
+40, 45 and 50 dB-Hz and data bits. After 200 ms of settling every window of
+32 updates is compared with the prompt's C/N0 as above. The mean over the
+``K`` windows (at least the 8 asked for) must lie within the bias bound
+plus three spreads over ``sqrt(K)``, and every window within its bias in
+the table less four spreads and plus five. At 30 dB-Hz and 1 ms the case is
+only reported, because the specification gives no bound there. Every
+record is compared with the reference model bit for bit.
+
+``make pull-in-sweep`` runs ``pull_in_sweep_<o><c>`` for the second- and
+third-order PLL (``o`` 2 or 3) and a code start of -0.5, 0 and +0.5 chip
+(``c`` n, z or p), each with five channels started at -250, -125, 0, +125
+and +250 Hz at 40 dB-Hz with data bits, on the pull-in profile. A PLL lock
+that lasts 100 ms must start within 1 s (second order) or 2.5 s (third
+order). Software then commits the channel to the tracking profile, and the
+channel must report PLL lock again within 300 ms, hold it on every later
+measurement, track the truth from 300 ms on, report bit sync and decode the
+data bits.
 
 Jitter
 ------

@@ -511,14 +511,15 @@ endfunction
 
 // Mean error of the last StatusWindows C/N0 windows of a channel against
 // the prompt's C/N0, within the specification's bias bound plus three
-// spreads over sqrt(K). A window closes where the reported value changes.
+// spreads over sqrt(K). A window closes where the reported value changes,
+// and the code offset is taken over the W integrations before each close.
 // The integration time comes from the spacing of the channel's last dumps.
 // For a window of W updates the spread of the table is scaled by
 // sqrt(32 / W), and the bias bound of 32 updates is kept.
 function automatic void check_cn0_status(int c, int sat, int window = Cn0Window);
   int closes[$];
   int mine[$];
-  longint unsigned dump_last = 0, dump_before = 0;
+  longint unsigned dump_last = 0, dump_before = 0, span;
   real last_value = 0.0, mean = 0.0, loss = 0.0, truth, limit, spread, bias, bound;
   real length = real'(mgb_fe_code_length(fe_handle, sat));
   int periods, row, column, n = 0;
@@ -533,24 +534,34 @@ function automatic void check_cn0_status(int c, int sat, int window = Cn0Window)
       dump_before = dump_last;
       dump_last = dumps_kept[k].beat1;
     end
-  if (closes.size() < StatusWindows + 1 || dump_before == 0) begin
-    fail($sformatf("channel %0d: %0d C/N0 windows closed, the status check needs %0d after the first", c,
-                   closes.size(), StatusWindows));
+  if (closes.size() < StatusWindows || dump_before == 0) begin
+    fail($sformatf("channel %0d: %0d C/N0 windows closed, the status check needs %0d", c, closes.size(),
+                   StatusWindows));
     return;
   end
   periods = $rtoi(real'(dump_last - dump_before) / fs_model * 1.0e3 + 0.5);
   row = cn0_row(periods);
-  for (int k = closes.size() - StatusWindows; k < closes.size(); k++)
+  span = longint'(real'(2 ** window) * periods * 1.0e-3 * fs_model);
+  for (int k = closes.size() - StatusWindows; k < closes.size(); k++) begin
+    longint unsigned close_at = meas_kept[mine[closes[k]]].beat1;
     mean += status_cn0(meas_kept[mine[closes[k]]]);
+    // code offset over the window
+    foreach (mine[j]) begin
+      mgb_record_t m = meas_kept[mine[j]];
+      truth_t t;
+      real tau;
+      if (m.beat1 > close_at || m.beat1 + span < close_at) continue;
+      t = truth_at(sat, m.beat1);
+      tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
+      tau = tau - length * $floor(tau / length + 0.5);
+      loss += 20.0 * $log10(1.0 - fabs(tau));
+      n++;
+    end
+  end
   mean /= StatusWindows;
-  // code offset over the windows averaged
-  for (int k = closes[closes.size() - StatusWindows - 1]; k <= closes[closes.size() - 1]; k++) begin
-    mgb_record_t m = meas_kept[mine[k]];
-    truth_t t = truth_at(sat, m.beat1);
-    real tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
-    tau = tau - length * $floor(tau / length + 0.5);
-    loss += 20.0 * $log10(1.0 - fabs(tau));
-    n++;
+  if (n == 0) begin
+    fail($sformatf("channel %0d: no measurement inside its last C/N0 windows", c));
+    return;
   end
   truth = prompt_cn0_of(sat, loss / n);
   column = cn0_column(truth);
