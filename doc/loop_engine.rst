@@ -87,11 +87,24 @@ lengths (at the start and end of a search, and at a realignment) measures
 the advance between their centres, which are not ``N`` periods apart. The
 FLL takes that error as it comes. It is gated off in lock, which is where
 searches and realignments happen, in a profile that sets ``fll_gate``. A measured update adds
-its pair to the window, ``J' = J + 1``. When ``J'`` reaches the window
-``M = 2^fll_window`` the window ends: the angle of ``(DOT, CROSS)`` is
-``eF`` and ``SC``, ``SD`` and ``J`` restart from zero. Otherwise ``eF = 0``
-and ``SC' = CROSS``, ``SD' = DOT``. An update that is not measured, and
-every short path, sets ``eF = 0`` and clears ``SC``, ``SD`` and ``J``.
+its pair to the window, ``J' = J + 1``. When ``J' >= M`` the window
+ends: the angle of ``(DOT, CROSS)`` is ``eF`` and ``SC``, ``SD`` and
+``J`` restart from zero. Otherwise ``eF = 0`` and ``SC' = CROSS``,
+``SD' = DOT``. The test is ``J' >= M`` rather than equality so that a
+window open when software lowers ``fll_window`` ends at its next pair.
+
+Every other dump sets ``eF = 0``. One that is not continuous clears
+``SC``, ``SD`` and ``J``. A short path, and a continuous full update that
+is not measured because its stored prompt is invalid, leave them as they
+are. So an invalid integration drops only the two pairs it belongs to,
+and a window still fills when invalid dumps come regularly (one every
+5 ms, for example), only more slowly.
+
+The window is ``M = 2^w`` pairs with ``w`` taken from the profile's
+``fll_window``: 0, 2, 3 and 4 give ``w`` equal to the field, a write of 1
+gives ``w = 2`` and a write of 5 to 7 gives ``w = 4``. A window of two
+pairs is refused because one bit change between its prompts turns one
+of its two products around and cancels the signal.
 
 For the angle, ``CROSS`` and ``DOT`` are scaled by one common shift. A
 negative value is replaced by its one's complement (``-1 - v``), the two
@@ -105,7 +118,7 @@ integration to the next over the window, in units of 2^-16 cycle.
 The frequency gain ``KF`` is per cycle of ``eF``, so the integration time
 drops out of the FLL term, and it is applied once per window with its
 shift reduced by ``fll_window``, so that the FLL's bandwidth does not
-depend on ``M``. A profile must have ``KF.s`` at least ``fll_window``.
+depend on ``M``. A profile must have ``KF.s`` at least ``w``.
 When it has not, the shift is taken as 0.
 With the profile's ``fll_gate`` bit set, the FLL term is dropped
 (``eF`` is not applied, though it is still reported) when the PLL lock
@@ -155,7 +168,7 @@ VA      ``VEL + ACC`` (64-bit, wrapping)                                sum of i
 FNEW    ``MAC(K1.m, eP << 8, K1.s, VEL)``                               new extended carrier
 T1      ``MAC(K2.m, eP << 8, K2.s, VA)``                                first part of VEL'
 ACC'    ``MAC(K3.m, eP << 8, K3.s, ACC)``                               new ACC
-VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - fll_window), T1)``           new VEL
+VEL'    ``MAC(KF.m, eG << 8, max(0, KF.s - w), T1)``                    new VEL
 F       ``FNEW[47:16]``                                                 new carrier rate
 DF      ``F - FREF`` (33 bits, signed)                                  carrier change
 AID1    ``MAC(A.m, DF[7:0], A.s, BASE)``                                aiding, low part
@@ -263,11 +276,29 @@ not model the DLL's discriminator. It lets the code error decay with the
 time constant of a 2 Hz first-order DLL and takes the prompt's loss as
 ``1 - |tau|`` for a code error ``tau`` in chips.
 
+The study holds the carrier after the switch but does not model the lock
+flag or bit sync. Both are measured on the reference model, which is bit
+exact with the engine, by the pull-in sweep of ``make loop-model`` (the
+front-end model at 40 dB-Hz with data bits, starts of -250, -125, 0,
++125 and +250 Hz and code errors of -0.5, 0 and +0.5 chip, the switch to
+the 1 ms tracking profile 100 ms into a lasting lock, 1.3 s of tracking
+after it). On seeds 22, 1, 2 and 3 (120 runs) the PLL lock flag was clear
+only in the first updates after the switch, whose loop-init clears it:
+its last clear measurement came at most 87 ms after the switch with the
+second-order PLL and 232 ms with the third-order one (95% within 16 and
+46 ms), and from 300 ms after the switch to the end it was set in every
+measurement. Bit sync came 168 to 440 ms after the switch with the
+second-order PLL and 168 to 488 ms with the third-order one. The sweep
+prints both figures for each run (``unlocked_after_switch``,
+``last_unlocked_ms`` and ``sync_after_switch_ms``).
+
 So with data bits at 40 dB-Hz, a channel started within half a bin of the
 carrier and half a chip of the code on the example's pull-in profile
 reaches PLL lock within 1 s with the second-order PLL and within 2.5 s
-with the third-order one, and it keeps the lock after a switch to the
-tracking profile.
+with the third-order one. After a switch to the tracking profile its lock
+flag is set again within 250 ms and it reaches bit sync within 500 ms.
+These bounds hold for the runs above, with margins of 18 and 12 ms over
+the worst run, and are not derived beyond them.
 
 Period index and continuity
 ---------------------------
@@ -293,12 +324,17 @@ Short path
 A short-path dump (invalid or truncated) updates no filter, lock filter,
 lock flag or C/N0 estimate. It:
 
-* clears the stored prompt's valid bit and the FLL window (``SC``,
+* clears the lock group (``GI``, ``GQ`` and ``GL``);
+
+* clears the stored prompt's valid bit and keeps the FLL window (``SC``,
   ``SD`` and ``J``), so the next full update is a PLL-only update
-  (``eF = 0``) that stores a fresh FLL reference;
+  (``eF = 0``) that adds no pair and stores a fresh FLL reference;
+* rescales ``ACC`` when its integration is short, because the next
+  integration is ``N`` periods long (see the gains of short
+  integrations under `Bit synchronization and data bits`_);
 * stores the period index and advances or resets the bit position as any
   dump does;
-* restarts the C/N0 window (sums and count to zero);
+* empties the C/N0 window;
 * marks the current data bit bad;
 * sends a command with ``has_command = 0`` and writes zero into the
   record's loop results.
@@ -306,22 +342,49 @@ lock flag or C/N0 estimate. It:
 Lock detectors
 --------------
 
-**Powers.** A full update forms
+**Powers.** A full update forms the powers of its lock operands
+``(iK, qK)``:
 
-* ``II = MAC(iP, iP, 16, 0)``
-* ``NBP = MAC(qP, qP, 16, II)`` (about ``(I^2 + Q^2) / 2^16``)
-* ``NBD = MAC(qP, -qP, 16, II)`` (about ``(I^2 - Q^2) / 2^16``)
+* ``KI = MAC(iK, iK, 16, 0)`` and ``KQ = MAC(qK, qK, 16, 0)``
+* ``LP = KI + KQ`` (about ``(I^2 + Q^2) / 2^16``) and ``LD = KI - KQ``
+  (about ``(I^2 - Q^2) / 2^16``)
 
-and filters them with the profile's ``lock_shift`` (0 to 7) as 32-bit
-signed values:
+On an update of ``N`` periods the lock operands are the prompt. During the
+edge search they sum the prompts of ``N`` periods (see below). A lock test filters the two powers with the
+profile's ``lock_shift`` (0 to 7) as 32-bit signed values:
 
-``FP' = FP + ((NBP - FP) >>> lock_shift)`` and
-``FD' = FD + ((NBD - FD) >>> lock_shift)``.
+``FP' = FP + ((LP - FP) >>> lock_shift)`` and
+``FD' = FD + ((LD - FD) >>> lock_shift)``.
 
 **PLL lock.** ``LK = MAC(lock_fraction, -(FP' >>> 5), 0, (FD' >>> 5) << 6)``,
 and the PLL lock flag is set to ``LK >= 0``. This is
 ``FD' >= (lock_fraction / 64) FP'``, the usual test of the filtered
 ``cos 2 phi`` against a threshold, done by multiplication.
+
+**Lock on short integrations.** A one-period integration has ``1/N`` of
+the amplitude of the ``N``-period one that the profile was set up for. Its
+powers fall to a few LSB at the tap shift of a long integration (5 at
+20 ms), and its signal-to-noise ratio is ``N`` times lower, so at 30 dB-Hz
+and 1 ms the filtered ratio stays under any useful threshold. The lock test
+therefore runs on ``N`` periods during the edge search. The state holds a
+lock group: the sums ``GI`` and ``GQ`` of the prompts of the short
+integrations so far (28 bits signed) and their length ``GL`` in periods.
+A full update whose integration is short (continuous with ``d < N``)
+forms ``GI + iP``, ``GQ + qP`` and ``GL + d``:
+
+* When ``GL + d >= N`` the group is complete. The lock operands are
+  ``iK = clamp(GI + iP)`` and ``qK = clamp(GQ + qP)``, with the clamp to
+  ``-(2^22 - 1)`` and ``2^22 - 1`` of the tap operands, the lock test runs
+  and the group restarts from zero.
+* Otherwise the sums and the length are stored, and the update makes no
+  lock test: ``FP``, ``FD`` and the PLL lock flag keep their values.
+
+Every other full update (not continuous, or of ``N`` periods) runs the
+lock test on its own prompt, ``iK = iP`` and ``qK = qP``, and clears the
+group, and so does a short path and a loop-init. The group sums a bit
+change with the rest (the search does not know the edge yet), exactly as
+the ``N``-period integrations before the search did, so the lock flag
+during the search reads as it did before it.
 
 **Code lock.** The flag follows the C/N0 estimate with hysteresis. At the
 end of each C/N0 window it is set when ``CN0 >= 256 * cn0_threshold`` and
@@ -331,129 +394,178 @@ holds otherwise.
 C/N0 estimate
 -------------
 
-We estimate C/N0 from the prompt's envelope over a window of
-``W = 2^w`` full updates, ``w`` being the profile's ``cn0_window`` (1 to
-7). The envelope is the CORDIC magnitude ``MP`` of ``(iP, qP)`` that the
-Costas discriminator computes anyway. It does not depend on the residual
-carrier phase, so phase wander (for example the steps of the three-level
-carrier table at low Doppler, or dynamics) is not taken for noise, and it
-does not depend on the data bit either.
+We estimate C/N0 from the prompt's envelope over a window of full
+updates. The envelope is the CORDIC magnitude ``MP`` of ``(iP, qP)`` that
+the Costas discriminator computes anyway. It does not depend on the
+residual carrier phase, so phase wander (for example the steps of the
+three-level carrier table at low Doppler, or dynamics) is not taken for
+noise, and it does not depend on the data bit either.
 
-A full update is *regular* when it is continuous and its integration is
-``int_periods`` long (see `Period index and continuity`_). A regular full
-update adds to the window:
+**Which updates count.** A window holds integrations of one length ``L``,
+either ``N = int_periods`` or one period. A one-period integration never
+straddles a bit edge, and the edge search of a channel with ``N > 1``
+runs on them (see `Bit synchronization and data bits`_). An
+``N``-period integration counts only when bit synchronization is off for
+the channel (``N = 1``, or the profile's ``bit_period`` is off) or the
+stored sync flag is set, because before sync it can hold a data-bit
+transition, which takes a random part of its amplitude. A full update is
+*countable* when it is continuous (see `Period index and continuity`_),
+its length ``L`` is 1 or ``N``, and it is aligned in that sense. Then:
 
-* ``ASUM' = ASUM + MP`` (32 bits unsigned)
-* ``PSUM' = PSUM + NBP`` (40 bits unsigned)
-* ``COUNT' = COUNT + 1``
+* a countable update opens a new window when the window is empty or holds
+  integrations of the other length;
+* a continuous update that is not countable (an ``N``-period one before
+  sync, or the realigning integration) leaves the window as it is;
+* a dump that is not continuous, and the short path, empty the window.
 
-A short path, or a full update that is not regular, empties the window
-(sums and count to zero) and adds nothing. So a window only holds
-integrations of the channel's full length, and ``t_offset`` must be
-``-10 log10 T`` for ``T`` equal to ``int_periods`` code periods.
+**Window length.** The window holds ``W = 2^v`` updates, with
+``v = w + e``, ``w`` being the profile's ``cn0_window`` (0 to 7). When the
+profile's ``cn0_extend`` is set, ``e`` is the largest value of 3 or less
+with ``2^e L <= 8``, and otherwise 0. For ``w = 5`` with ``cn0_extend``
+set:
 
-When ``COUNT'`` reaches ``W`` the window closes:
+============  ====  ====  ====  ====  ====  ====
+``L`` (ms)    1     2     4     5     10    20
+============  ====  ====  ====  ====  ====  ====
+updates       256   128   64    32    32    32
+span (ms)     256   256   256   160   320   640
+============  ====  ====  ====  ====  ====  ====
 
-* ``A = ASUM' >> w``, the mean envelope with the CORDIC gain
-* ``U = (2 PSUM') >> w``, twice the mean power
-* ``G = MAC(A, 14408027, 24, 0)``, that is ``sqrt(2) A / K`` with the
-  CORDIC gain ``K = 1.6467602``
-* ``PS = MAC(G, G, 15, -U)``, twice the signal power
-* ``PN = MAC(G, -G, 15, 2 U)``, twice the noise power
-* ``Q = L(max(PS, 1)) - L(max(PN, 1))``, the ratio of the two in 1/256 dB
+So short integrations get enough updates for a bounded estimate at
+30 dB-Hz. The code lock flag changes only at an evaluation, so it can drop
+within an outage only when a window fits in the outage. A profile that
+must see an outage of 100 ms at 1 ms leaves ``cn0_extend`` clear (windows
+of 32 updates for ``w = 5``) and accepts the wider spread of such windows,
+which the tables below do not cover.
+
+**Window sums.** The window keeps its first envelope ``R`` (24 bits), the
+sum of the deviations ``DEV = MP - R`` of the later updates ``DS`` (35
+bits, signed), the sum of their squares ``SS = sum of MAC(DEV, DEV, 8, 0)``
+(50 bits), the count ``COUNT`` (11 bits) and a flag for ``L = 1``. The
+update that opens a window sets ``R = MP``, ``DS = SS = 0`` and
+``COUNT = 1``. Later countable updates add their ``DEV`` to ``DS`` and
+their rounded square to ``SS``, and increment ``COUNT``. The deviations
+are of the size of the noise, so the noise power never comes from the
+difference of two large sums, and a constant error of the CORDIC
+magnitude (it reads a few LSB high) cancels in them.
+
+**Evaluation.** The window is evaluated early in the first full update
+after ``COUNT`` reaches ``W``, from the stored sums. That update then
+opens the next window if it counts. With ``DM = DS >>> v`` (the mean
+deviation), ``E2 = SS >> v`` and ``M = R + DM`` (the mean envelope):
+
+* ``PN = MAC(DM, -DM, 7, 2 E2)``, twice the variance of the envelope
+* ``V = MAC(DM, -DM, 8, E2)``, the variance
+* ``PS = MAC(M, M, 8, -V)``, the signal power
+* ``Q = L(max(PS, 1)) - L(max(PN, 1))``, their ratio in 1/256 dB
 * ``CN0 = 0`` when ``Q < 320``, and otherwise
-  ``CN0 = clamp(Q - C[(Q - 320) >> 5] + t_offset - B[w], 0, 65535)``
+  ``CN0 = clamp(Q - C[(Q - 320) >> 5] + t_offset + O - B[v], 0, 65535)``
 
 where ``L`` is the logarithm unit (1/256 dB), ``t_offset`` is the
-profile's ``-10 log10 T`` in the same units, ``B`` is the table below and
-``C`` is the envelope correction, taken as 0 past its last entry.
-``CN0`` is in units of 1/256 dB-Hz. The sums and the count then restart
-from zero and the code lock flag is updated. Between windows ``CN0`` keeps
-its last value, and it is 0 after a loop-init.
+profile's ``-10 log10 T`` for ``N`` periods, ``O`` is
+``round(2560 log10 N)`` for a window of one-period integrations (0 for
+``N``-period ones, ``N`` taken as 20 above 20), ``B`` is the window bias
+and ``C`` is the envelope correction, taken as 0 past its last entry.
+``CN0`` is in units of 1/256 dB-Hz. The window is then empty and the code
+lock flag is updated. Between evaluations ``CN0`` keeps its last value,
+and it is 0 after a loop-init.
 
-With the envelope ``M`` and the mean power ``P`` of a window, the
-envelope's spread ``P - M^2`` only holds the noise along the signal, half
-of the noise power. So the noise power is ``2 (P - M^2)`` and the signal
-power is ``P`` less that, which is ``2 M^2 - P``. That holds at a high
-signal-to-noise ratio. Nearer the noise the envelope of signal plus noise
-reads high (it is Rice distributed), and with noise alone ``Q`` tends to
-1.24 dB (``M^2 = (pi / 4) P``). The correction ``C`` undoes this: with the
-prompt's true signal-to-noise ratio ``rho``, the mean envelope gives
+With the mean envelope ``M`` and the envelope's variance ``V`` of a
+window, ``V`` only holds the noise along the signal, half of the noise
+power, so the noise power is ``2 V`` and the signal power ``M^2 - V``.
+That holds at a high signal-to-noise ratio. Nearer the noise the envelope
+of signal plus noise reads high (it is Rice distributed), and with noise
+alone ``Q`` tends to 1.24 dB (``M^2 = (pi / 4) (M^2 + V)``). The
+correction ``C`` undoes this: with the prompt's true signal-to-noise ratio
+``rho``, the mean envelope gives
 ``Q(rho) = 10 log10((2 r - 1) / (2 (1 - r)))``, where
 ``r = (pi / 4) e^(-rho) ((1 + rho) I0(rho / 2) + rho I1(rho / 2))^2 / (1 + rho)``
 and ``I0``, ``I1`` are modified Bessel functions. Entry ``k`` of ``C``
 (128 entries of 12 bits) is ``Q - 10 log10(rho)`` in 1/256 dB at the
 middle of the step, ``Q = (320 + 32 k + 16) / 256`` dB, so the steps are
-1/8 dB wide from 1.25 dB on. The entries fall from 2362 to 6. They are
-generated with the other tables by ``rtl/loop/gen_loop_tables.py`` into
-``EnvelopeCorrection``. The noise estimate of a
-window has ``W - 1`` degrees of freedom, and ``B[w]`` takes out the mean
-of its logarithm at high C/N0,
-``B[w] = round(2560 / ln 10 * (ln(W / 2) - psi((W - 1) / 2)))`` with the
-digamma function ``psi``:
+1/8 dB wide from 1.25 dB on. The entries fall from 2362 to 6. The noise
+estimate of a window has ``W - 1`` degrees of freedom, and ``B[v]`` takes
+out the mean of its logarithm at high C/N0,
+``B[v] = round(2560 / ln 10 * (ln(W / 2) - psi((W - 1) / 2)))`` with the
+digamma function ``psi``. ``C``, ``B`` (``WindowBias``, ``v`` of 0 to 10)
+and ``O`` (``LengthOffset``, ``N`` of 1 to 20) are generated by
+``rtl/loop/gen_loop_tables.py``:
 
-====  ====  ====  ====  ====  ====  ====  ====  ====
-w     0     1     2     3     4     5     6     7
-====  ====  ====  ====  ====  ====  ====  ====  ====
-B     0     2183  730   315   148   72    35    17
-====  ====  ====  ====  ====  ====  ====  ====  ====
-
-A window of one update (``w = 0``) runs the same rules with ``B[0] = 0``,
-but its ``PN`` is only the rounding of one update, so its ``CN0`` is of no
-use.
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+v     0     1     2     3     4     5     6     7     8     9     10
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
+B     0     2183  730   315   148   72    35    17    9     4     2
+====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
 **Accuracy.** The error of one window's estimate, from ``make
-cn0-study`` (2,000 windows for each entry, prompts with the specified
-arithmetic, bit-aligned integrations and no phase error), as bias and
-standard deviation in dB, for a window of 32 updates:
+cn0-study`` (2,000 windows for each entry, ``cn0_window = 5`` with
+``cn0_extend`` set, prompts
+with the specified arithmetic including the CORDIC, bit-aligned
+integrations, each length at its tap shift of 0, 1, 2, 3, 4 and 5, and no
+phase error), as bias and standard deviation in dB. For windows of
+``N``-period integrations:
 
-===========  ============  ============  ============  ============  ============
-``N`` (ms)   30 dB-Hz      35 dB-Hz      40 dB-Hz      45 dB-Hz      50 dB-Hz
-===========  ============  ============  ============  ============  ============
-1            -3.32, 10.31  -0.09, 1.89   +0.00, 1.28   -0.05, 1.16   +0.02, 1.11
-2            -0.50, 3.78   +0.01, 1.38   -0.02, 1.18   -0.00, 1.14   +0.01, 1.14
-4            -0.10, 1.56   -0.02, 1.24   -0.00, 1.16   -0.01, 1.14   -0.07, 1.10
-5            +0.00, 1.44   +0.03, 1.17   -0.03, 1.12   +0.03, 1.10   -0.01, 1.13
-10           +0.00, 1.27   -0.01, 1.18   -0.02, 1.15   +0.03, 1.10   -0.04, 1.13
-20           -0.04, 1.15   +0.05, 1.13   +0.04, 1.18   -0.01, 1.12   -0.05, 1.12
-===========  ============  ============  ============  ============  ============
+===========  ===========  ===========  ===========  ===========  ===========
+``N`` (ms)   30 dB-Hz     35 dB-Hz     40 dB-Hz     45 dB-Hz     50 dB-Hz
+===========  ===========  ===========  ===========  ===========  ===========
+1            -0.18, 1.94  +0.01, 0.58  +0.02, 0.44  -0.01, 0.41  +0.01, 0.39
+2            -0.04, 1.05  +0.01, 0.64  -0.01, 0.59  +0.02, 0.57  +0.02, 0.54
+4            -0.05, 1.05  +0.03, 0.85  +0.02, 0.82  +0.01, 0.79  -0.01, 0.78
+5            -0.02, 1.43  +0.03, 1.19  -0.02, 1.12  -0.01, 1.12  +0.02, 1.14
+10           +0.01, 1.26  +0.03, 1.19  -0.02, 1.12  -0.01, 1.13  +0.02, 1.11
+20           +0.01, 1.21  +0.01, 1.15  +0.02, 1.12  +0.00, 1.14  -0.01, 1.13
+===========  ===========  ===========  ===========  ===========  ===========
 
-The spread falls as ``1 / sqrt(W)`` where the prompt is well above the
-noise: a window of 8 updates gives 2.4 to 2.7 dB there, one of 128 updates
-0.54 to 0.65 dB. At 30 dB-Hz and 1 or 2 ms the signal-to-noise ratio of
-one integration is 0 or 3 dB, and a window of 32 updates often cannot tell
-the signal from noise. Some windows then read 0, hence the large spread
-(with 128 updates, 1 ms gives -0.81 and 4.91 dB). With noise alone (``make
-cn0-study CN0_ARGS=--floor``), about 40% of the windows read 0 at every
-length. At 1 ms the median of the others is 25.6 dB-Hz and 7% of all
-windows reach 32 dB-Hz, at 2 ms 0.3% do, and from 4 ms on none reaches
-30 dB-Hz. A code-lock threshold for 1 ms integrations and 32-update windows
-should therefore be 32 dB-Hz or more. A residual phase error of 15 degrees
-rms (``CN0_ARGS="--phase 15"``) moves no entry by more than 0.05 dB.
-Amplitude wander from one integration to the next does count as noise:
-1% rms (``CN0_ARGS="--amplitude 0.01"``) takes 0.1 to 0.4 dB off at 45
-and 50 dB-Hz up to 5 ms, and 1.5 dB at 50 dB-Hz and 20 ms.
+For windows of the edge search's one-period integrations (256 updates) at
+the tap shift of each ``N`` (``make cn0-study CN0_ARGS=--search``, 2,000
+windows for each entry):
+
+===========  ===========  ===========  ===========  ===========  ===========
+``N`` (ms)   30 dB-Hz     35 dB-Hz     40 dB-Hz     45 dB-Hz     50 dB-Hz
+===========  ===========  ===========  ===========  ===========  ===========
+2            -0.21, 2.25  +0.01, 0.57  -0.00, 0.43  -0.00, 0.41  +0.02, 0.38
+4            -0.14, 1.79  -0.03, 0.57  -0.01, 0.43  -0.02, 0.40  +0.01, 0.39
+5            -0.10, 2.04  +0.03, 0.58  +0.01, 0.44  +0.00, 0.40  +0.01, 0.38
+10           +0.07, 1.34  +0.04, 0.57  +0.01, 0.44  +0.02, 0.40  +0.02, 0.39
+20           +0.29, 1.62  +0.13, 0.56  +0.07, 0.44  +0.02, 0.40  +0.03, 0.38
+===========  ===========  ===========  ===========  ===========  ===========
+
+At tap shift 5 a one-period envelope is only about 200 LSB above the noise
+at 30 dB-Hz, where the CORDIC's truncation is a larger part of it, hence
+the +0.29 dB. The spread falls as ``1 / sqrt(W)`` where the prompt is well
+above the noise. At 30 dB-Hz a window of 256 one-period updates cannot
+always tell the signal from noise: the study's 1 ms entry has 4 windows at
+0 in 2,000, and the search table 22 in its 10,000 windows at 30 dB-Hz.
+The other windows lie from -6.0 to +4.0 spreads about their bias at
+30 dB-Hz, and from -4.0 to +4.6 spreads from 35 dB-Hz up, in both tables.
+With noise alone (``make cn0-study CN0_ARGS=--floor``), 0.4% of the
+windows reach 30 dB-Hz at 1 ms (8 of 2,000) and none reaches 32 dB-Hz,
+and from 2 ms on none reaches 30 dB-Hz. A residual phase error does not
+enter the envelope. Amplitude wander from one integration to the next
+does count as noise, so a test states the wander its prompt has.
 
 **Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
 correlator's losses: the three-level carrier table, the sample
-quantization and the code offset of the prompt), the estimate's bias is
-within 0.5 dB for 35 to 50 dB-Hz and every integration length of the
-table, and within 0.6 dB at 30 dB-Hz from 2 ms on, for windows of 32 or
-more updates. At 30 dB-Hz and 1 ms there is no such bound. A test that
-averages ``K`` windows allows three times the spread over ``sqrt(K)`` on
-top of that. A single window lies within its bias in the table less four
-times its spread and plus five times it, because the logarithm of the
-noise estimate is skewed toward high readings. Amplitude wander, such as the code offset
-moving under the DLL's noise, counts as noise (see above), so a test
-states the wander its prompt has.
+quantization and the code offset of the prompt), the mean of ``K``
+windows is within 0.3 dB (0.6 dB at 30 dB-Hz) plus three times the
+spread of the tables over ``sqrt(K)``, for every entry of both tables,
+``cn0_window = 5`` and ``cn0_extend`` set. A single window lies within its bias in the table less
+4.5 times its spread and plus five times it from 35 dB-Hz up, and less 6.5
+times and plus five times at 30 dB-Hz, where about 0.2% of the windows of
+one-period integrations read 0 as well. The first estimate of a channel
+with ``N > 1`` comes from its edge-search window, if the search lasts for
+one window (256 ms for ``w = 5``), and otherwise one ``N``-period window
+after sync.
 
 Bit synchronization and data bits
 ---------------------------------
 
 Bit synchronization is on when the profile's ``bit_period`` ``Nb`` is 2
-to 20 and ``int_periods`` ``N`` is at most ``Nb``. Otherwise the bit
-fields of the state stay zero. ``N`` must divide ``Nb`` for data bits to
-be reported for every bit.
+to 20 and ``int_periods`` ``N`` divides ``Nb``. Otherwise the bit
+fields of the state stay zero and the channel never searches. A length
+that does not divide the bit (``N = 3`` with ``Nb = 20``, say) cannot
+end every integration on a bit edge, and its sums would span several
+data bits, so such a profile gets no bit synchronization.
 
 We find the bit edge from sign changes of the prompt between one-period
 integrations, the usual histogram method, whatever ``N`` is. A channel
@@ -471,10 +583,24 @@ the bit edge and the data-bit fields.
 
 **Search.** A full update searches when bit synchronization is on,
 ``N > 1``, the PLL lock flag it computes is set and the sync flag it
-stores is clear (it neither declares sync nor finds the channel in sync). Its command has ``align = 1`` and
-``int_count = 1``, so the channel's next integration is one code period
-long. When the PLL lock flag is clear, or after a short path, the command
-has ``align = 0`` and the channel returns to ``N``-period integrations.
+stores is clear (it neither declares sync nor finds the channel in
+sync). Its command has ``align = 1`` and ``int_count = 1``, so the
+channel's next integration is one code period long. When the PLL lock
+flag is clear the search is given up: the command has ``align = 0`` and
+the channel returns to ``N``-period integrations. A short path, whose
+command has ``has_command = 0``, also gives one ``N``-period integration.
+The histogram keeps its counts, and the search resumes at the next
+update whose lock flag is set.
+
+Giving the search up is what lets a channel in trouble recover. On
+one-period updates the Costas discriminator works at ``1/N`` of the
+signal-to-noise ratio, and at 33 dB-Hz and below it can hang near a
+quarter cycle for hundreds of milliseconds, while the ``N``-period loop
+pulls the phase back in. The lock test on ``N``-period groups (see
+`Lock detectors`_) gives the search up only when the carrier is really
+lost, not on the noise of one-period powers. ``ACC`` is rescaled at the
+return to ``N`` periods (see the gains of short integrations below), so a
+third-order loop on a Doppler ramp comes back with the ramp it had.
 
 **Histogram.** Twenty 4-bit bins count sign changes of the prompt I
 between consecutive integrations. A continuous full update, with the
@@ -493,7 +619,8 @@ of ``N``, and a sign change counted there can come from an edge up to
 ``H / 2`` is what rejects such a bin.
 
 **Realignment.** The command of the dump that declares sync has
-``align = 1`` and ``int_count = ((delta - 1) mod N) + 1``, where
+``align = 1`` and ``int_count = ((delta - 1) mod N) + 1`` whatever the
+PLL lock flag that the dump computes, where
 ``delta = (edge - pos') mod Nb``, taken as ``Nb`` when it is 0. From the
 block the command applies in, the channel's next boundary falls
 ``int_count`` periods later, and every ``N`` periods after that, so a
@@ -519,6 +646,25 @@ this divides the integrator gains by exactly ``N`` (2 and 4) or by
 second-order loop keeps its natural frequency within 12% and its damping
 within 11% of the design.
 
+``ACC`` holds the change of ``VEL`` per update, so it is kept in the
+scale of the integrations it is applied to: as it stands for a short
+integration, it is ``2^s`` times smaller than for an ``N``-period one.
+Every hardware-loop dump rescales the ``ACC`` it stores (the filter's
+``ACC'`` on a full update, the unchanged ``ACC`` on a short path) by
+the change of scale from its own integration to the next one:
+
+* ``ACC' >>> s`` when the dump is not short and the ``E`` it stores is
+  less than ``N`` (the start of a search);
+* ``ACC' << s`` (64 bits, wrapping) when the dump is short and the ``E``
+  it stores is ``N`` (the return to ``N``-period integrations);
+* ``ACC'`` otherwise.
+
+The realignment's integration of ``int_count`` periods is short and
+uses the one-period scale. Without the rescale a third-order loop on a
+Doppler ramp would add the ramp of ``N`` periods at every one-period
+update. At 20 ms and 5 Hz/s that is a 100 Hz/s ramp during the search,
+enough to lose the lock.
+
 **Data bits.** Before sync the bit sum, the bad mark, the data bit, the
 bit-valid flag and the bit count are all zero. Once in sync, every full
 update adds ``iP`` to the 32-bit bit sum, and a short-path dump marks the
@@ -543,7 +689,8 @@ generation       the dump's header generation
 has_command      1 after a full update, 0 after the short path
 carrier_rate     ``F`` (0 when ``has_command = 0``)
 code_rate        ``R`` (0 when ``has_command = 0``)
-align            1 on a search dump and on the dump that declares bit sync, else 0
+align            1 on a search dump and on the dump that declares bit sync (whatever
+                 its PLL lock flag), else 0
 int_count        1 on a search dump, as in `Bit synchronization and data bits`_ on the
                  declaring dump, else 0
 ===============  ==========================================================
@@ -596,11 +743,16 @@ Word  Bits      Field
 1     248:244   ``J``, FLL pair count
 2     31:0      ``FD``
 2     63:32     ``FP``
-2     95:64     ``ASUM``
-2     135:96    ``PSUM``
-2     143:136   ``COUNT``
+2     87:64     ``R``, first envelope of the C/N0 window
+2     123:88    ``DS``, sum of deviations (signed)
+2     174:124   ``SS``, sum of squared deviations
+2     186:175   ``COUNT``
+2     187       window of one-period integrations
 
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
+3     107:80    ``GI``, lock group I sum (signed)
+3     135:108   ``GQ``, lock group Q sum (signed)
+3     140:136   ``GL``, lock group length
 ====  ========  =======================================================
 
 A full update stores ``(iP, qP)`` with its valid bit. The state words are
@@ -662,12 +814,13 @@ Word  Bits    Field            Meaning
 4     2:0     tap_shift        operand shift of the taps
 4     7:3     bit_period       ``Nb`` in code periods, 0 for no bit sync
 4     11:8    sync_threshold   ``H``, histogram count that decides sync
-4     14:12   cn0_window       log2 of the C/N0 window in full updates
+4     14:12   cn0_window       ``w`` of the C/N0 window of ``2^(w + e)`` updates
 4     17:15   lock_shift       PLL lock filter shift
 4     23:18   lock_fraction    PLL lock threshold in 1/64
 4     24      fll_wide         FLL angle over the whole cycle (pull-in)
 4     25      fll_gate         FLL only while the PLL lock flag is clear
 4     28:26   fll_window       log2 of the FLL window in pairs, 0 to 4
+4     29      cn0_extend       C/N0 window longer for short integrations
 5     15:0    t_offset         ``-10 log10 T`` in 1/256 dB, signed
 5     23:16   cn0_threshold    code lock threshold, dB-Hz
 5     27:24   cn0_hysteresis   code lock hysteresis, dB
@@ -709,9 +862,11 @@ half a chip apart:
 * ``C1 = 4 * 1 * 0.75 = 3.0``, ``V = 1258.3``, ``s = 7``, ``m = 629``,
   field 0x1E75;
 * ratio 1/1540, ``A.s = 18``, ``A.m = 11155759``;
-* no tap shift, bit period 20, ``H = 8``, a window of 32 updates, lock
+* no tap shift, bit period 20, ``H = 8``, ``cn0_window = 5`` with
+  ``cn0_extend`` (256 updates), lock
   shift 4, lock fraction 38 (0.59), ``t_offset = 7680`` (30 dB), a code
-  lock threshold of 30 dB-Hz with 3 dB of hysteresis.
+  lock threshold of 32 dB-Hz with 3 dB of hysteresis, which no
+  noise-only window reaches (see `C/N0 estimate`_).
 
 =====  ==========
 Word   Value
@@ -720,8 +875,8 @@ Word   Value
 1      0x00000000
 2      0x00001E75
 3      0x12AA392F
-4      0x009A58A0
-5      0x031E1E00
+4      0x209A58A0
+5      0x03201E00
 =====  ==========
 
 **Example, pull-in.** The same profile with FLL assistance of
@@ -729,7 +884,7 @@ Word   Value
 word 1 becomes 0x160C0000. For pull-in from an acquisition estimate the
 angle is taken over the whole cycle on a window of 8 pairs, and the FLL is
 gated by the PLL lock flag (``fll_wide = 1``, ``fll_gate = 1``,
-``fll_window = 3``), so word 4 becomes 0x0F9A58A0. A 200 Hz error gives
+``fll_window = 3``), so word 4 becomes 0x2F9A58A0. A 200 Hz error gives
 ``eF`` near 0.2 cycle at the end of each window and moves ``VEL`` by
 about 64 Hz each time. Software switches a channel from this profile to
 the tracking one with a commit (see `Pull-in from an acquisition
@@ -754,9 +909,8 @@ Cycle 0 is the cycle in which a dump is accepted (``item_valid_i`` and
 ``n + 17`` (CORDIC), ``n + 4`` (MAC), ``n + 3`` (reciprocal) or ``n + 6``
 (logarithm). Every hardware-loop dump runs this schedule whether it takes
 the short path or not; the short path only changes what is stored and
-sent. The window-end operations (``G``, ``PS``, ``PN`` and their
-logarithms) run on every dump, and their results are used at a window end
-only.
+sent. The C/N0 evaluation (``PN``, ``V``, ``PS`` and the logarithms) runs
+on every dump, and its result is kept only when the stored window is full.
 
 =====  ===================  ============================  ==================
 Cycle  CORDIC               MAC                           Other
@@ -765,33 +919,34 @@ Cycle  CORDIC               MAC                           Other
 2      early ``ME``                                       read word 0
 3      late ``ML``          ``X1``                        read word 2
 4      prompt ``eP``        ``X2``                        read word 3
-5                           ``II``
-7                           ``CROSS``
+5                                                         ``DM``, ``E2``, ``O - B[v]``
+6                                                         ``M``, lock group sums
+7                           ``CROSS``                     lock operands
 8                           ``DOT``
-9                           ``NBP``
-10                          ``NBD``
-13                                                        normalize ``CROSS``, ``DOT``
-15     frequency ``eF``
-17                          ``LK``
-20                                                        ``S``, ``DIF``
-21                                                        reciprocal of ``S``, add ``MP``
-22                          ``FNEW``                      ``A``, ``U``
-23                          ``G``
+11                          ``PN``
+12                          ``V``
+13                          ``KI``                        normalize ``CROSS``, ``DOT``
+14                          ``KQ``
+15     frequency ``eF``                                   log of ``PN``
+16                          ``PS``
+18                                                        ``LP - FP``, ``LD - FD``
+19                                                        ``FP'``, ``FD'``
+20                                                        ``S``, ``DIF``, log of ``PS``
+21                          ``LK``                        reciprocal of ``S``, ``DEV``
+22                          ``FNEW``                      ``DS``
+23                          ``DEV^2``
 24                          ``ACC'``
 25                          ``EN``
 26                          ``Q0``
-27                          ``PS``
+27                          ``T1``                        ``SS``, correct ``CN0``
 28                          ``AID1``
-29                          ``PN``
-30                          ``T1``
-31                          ``D``                         log of ``PS``
+31                          ``D``
 32                          ``AID2``
-33                                                        log of ``PN``
 34                          ``VEL'``
 36                          ``RNEW``
 37                          ``BASE'``
 38-39                                                     write words 3, 2
-41                                                        ``cmd_valid_o``, write word 0, correct ``CN0``
+41                                                        ``cmd_valid_o``, write word 0
 42                                                        write word 1, next item
 =====  ===================  ============================  ==================
 

@@ -110,6 +110,25 @@ fll_normalize        cross and dot products equal to ``-2^n``, where the
 profile_writes       single-word writes to profiles that no channel uses,
                      during traffic, then two channels moved to other
                      profiles by loop-inits
+fll_windows          the FLL window across one invalid dump in five, a
+                     window field of 1 (four pairs), and a window lowered
+                     while one is open (it ends at the next pair)
+bit_profiles         ``N = 3`` with ``Nb = 20`` neither searches nor syncs,
+                     and with ``N = 4`` the dump that declares sync with its
+                     lock flag clear realigns and the bits complete
+search_ramp          third-order PLL, ``N = 20``, 5 Hz/s at 40 dB-Hz: the
+                     phase stays within 0.1 cycle through the edge search,
+                     and after a quarter-cycle phase step in the search the
+                     channel relocks on 20-period integrations and syncs
+search_lock          lock groups in the edge search: the flag stays set at
+                     40 dB-Hz with tap shift 5 and clears for a carrier 35
+                     degrees off, and at 30 and 33 dB-Hz the search is given
+                     up at most four times before sync
+cn0_windows          C/N0 windows with ``cn0_extend``: ``N = 20`` at tap
+                     shift 5 and 50 dB-Hz (mean and spread of 8 windows),
+                     ``N = 1`` at 30 dB-Hz, and ``N = 4`` with a long edge
+                     search, whose first estimates come from one-period
+                     windows; every window within the specification's range
 random_seed1..3      random channels, profiles, visit kinds, gaps and
                      backpressure
 ===================  =========================================================
@@ -654,14 +673,14 @@ later draw with the same seed does not repeat an earlier one. The table
 test that must catch it, and ``make mutants`` first runs every named test on the unchanged design and
 stops if one fails, so that a broken test never counts as a kill, and then
 runs the rows on copies of the tree. The tracking path holds 20 of the 30 rows, the loop engine five
-(rows 23, 25 and 33 to 35, all killed by ``tb_loop``; rows 21, 22 and 24
+(rows 23, 25 and 34 to 36, all killed by ``tb_loop``; rows 21, 22 and 24
 left when the C/N0 change removed their lines, and 33 to 35 were drawn in
-their place; rows 33 and 34 survived ``tb_loop`` at first, because the
-offset register of row 33 is reloaded with the same profile value and the
-extra CORDIC issues of row 34 are never read, and they are now caught by
-two assertions of the loop schedule, that the C/N0 offset changes only
-after the average step and that only the four vectoring steps issue to
-the CORDIC) and the acquisition engine five
+their place; row 33 left when the C/N0 window was rewritten on deviations
+and its line was gone, and row 36 was drawn in its place from
+``mgb_loop_power.sv``; row 34 survived ``tb_loop`` at first, because the
+extra CORDIC issues are never read, and it is now caught by an assertion
+of the loop schedule that only the four vectoring steps issue to the
+CORDIC) and the acquisition engine five
 (rows 27 and 29 to 32). Row 5 left the table when the find-first-set
 function moved into the package and its line was gone, and row 26 was
 drawn for the correlator in its place. Row 26, the reset value of a flop

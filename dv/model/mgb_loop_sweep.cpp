@@ -4,7 +4,7 @@
 // top-level tests cn0_sweep_* and pull_in_sweep_* in a fraction of their
 // time. The C/N0 sweep runs C/A channels on bit-aligned N-period
 // integrations with edge search at 30 to 50 dB-Hz, static or dynamic
-// Doppler, and checks every window of 32 updates against the bound of the
+// Doppler, and checks every window of a cn0_window of 5 against the bound of the
 // loop engine specification ("C/N0 estimate", "Bound"). The pull-in sweep
 // starts channels from -250 to +250 Hz and a code error, switches them to
 // the tracking profile 100 ms into a lasting PLL lock and checks the bound
@@ -43,13 +43,13 @@ constexpr int kWindow = 5;
 const int kPrns[8] = {3, 8, 11, 16, 20, 24, 28, 32};
 const double kDopplers[8] = {-3500.0, 2700.0, -1900.0, 1600.0, -2400.0, 3200.0, -3100.0, 2000.0};
 
-// bias and spread of one window of 32 updates, the specification's table
-const double kBias[6][5] = {{-3.32, -0.09, 0.00, -0.05, 0.02}, {-0.50, 0.01, -0.02, -0.00, 0.01},
-                            {-0.10, -0.02, -0.00, -0.01, -0.07}, {0.00, 0.03, -0.03, 0.03, -0.01},
-                            {0.00, -0.01, -0.02, 0.03, -0.04}, {-0.04, 0.05, 0.04, -0.01, -0.05}};
-const double kSpread[6][5] = {{10.31, 1.89, 1.28, 1.16, 1.11}, {3.78, 1.38, 1.18, 1.14, 1.14},
-                              {1.56, 1.24, 1.16, 1.14, 1.10}, {1.44, 1.17, 1.12, 1.10, 1.13},
-                              {1.27, 1.18, 1.15, 1.10, 1.13}, {1.15, 1.13, 1.18, 1.12, 1.12}};
+// bias and spread of one window at a cn0_window of 5, the specification's tables for
+// windows of full integrations (by N) and of the edge search's one-period integrations
+// (by the N of the profile, 2 ms on)
+const double kBias[6][5] = {{-0.18, 0.01, 0.02, -0.01, 0.01}, {-0.04, 0.01, -0.01, 0.02, 0.02}, {-0.05, 0.03, 0.02, 0.01, -0.01}, {-0.02, 0.03, -0.02, -0.01, 0.02}, {0.01, 0.03, -0.02, -0.01, 0.02}, {0.01, 0.01, 0.02, 0.00, -0.01}};
+const double kSpread[6][5] = {{1.94, 0.58, 0.44, 0.41, 0.39}, {1.05, 0.64, 0.59, 0.57, 0.54}, {1.05, 0.85, 0.82, 0.79, 0.78}, {1.43, 1.19, 1.12, 1.12, 1.14}, {1.26, 1.19, 1.12, 1.13, 1.11}, {1.21, 1.15, 1.12, 1.14, 1.13}};
+const double kSearchBias[6][5] = {{-0.16, -0.01, 0.02, 0.02, 0.00}, {-0.21, 0.01, -0.00, -0.00, 0.02}, {-0.14, -0.03, -0.01, -0.02, 0.01}, {-0.10, 0.03, 0.01, 0.00, 0.01}, {0.07, 0.04, 0.01, 0.02, 0.02}, {0.29, 0.13, 0.07, 0.02, 0.03}};
+const double kSearchSpread[6][5] = {{2.01, 0.57, 0.44, 0.40, 0.40}, {2.25, 0.57, 0.43, 0.41, 0.38}, {1.79, 0.57, 0.43, 0.40, 0.39}, {2.04, 0.58, 0.44, 0.40, 0.38}, {1.34, 0.57, 0.44, 0.40, 0.39}, {1.62, 0.56, 0.44, 0.40, 0.38}};
 
 struct Truth {
   double code_phase, chips, carrier_phase, doppler, code_rate;
@@ -72,14 +72,11 @@ uint32_t gain_field(double value) {
   return 1023;
 }
 
-int window_bias(int w) {
-  const int table[8] = {0, 2183, 730, 315, 148, 72, 35, 17};
-  return table[w & 7];
-}
-
 // a loop design as the top-level tests write it into a profile
 struct Design {
   int periods = 1;
+  int window = kWindow;
+  bool extend = false;
   double pll = 15.0, fll = 0.0, dll = 1.0;
   bool third = false, dll_second = false, pull = false;
 };
@@ -110,7 +107,9 @@ void profile(const Design &d, uint32_t w[8]) {
   while (as < 63 && ratio * std::ldexp(1.0, 16 + as + 1) + 0.5 < 16777216.0) ++as;
   const uint32_t am = uint32_t(std::floor(ratio * std::ldexp(1.0, 16 + as) + 0.5));
   const int t_offset = int(-10.0 * std::log10(t) * 256.0 + 0.5);
-  const int floor_db = int(std::ceil(1.24 - 10.0 * std::log10(t) - window_bias(kWindow) / 256.0));
+  const int floor_db =
+      int(std::ceil(1.24 - 10.0 * std::log10(t) -
+                    mgb::window_bias(d.window + (d.extend ? mgb::window_extension(d.periods) : 0)) / 256.0));
   for (int k = 0; k < 8; ++k) w[k] = 0;
   w[0] = gain_field(k2 * carrier) << 16 | gain_field(k1 * carrier);
   // the FLL shift must reach the window; at this rate the gain is lowered until it does
@@ -119,7 +118,7 @@ void profile(const Design &d, uint32_t w[8]) {
   w[1] = fll << 16 | gain_field(k3 * carrier);
   w[2] = gain_field(c2 * code) << 16 | gain_field(c1 * code);
   w[3] = uint32_t(as) << 24 | am;
-  w[4] = 38u << 18 | 4u << 15 | uint32_t(kWindow) << 12 | 8u << 8 | 20u << 3;
+  w[4] = uint32_t(d.extend) << 29 | 38u << 18 | 4u << 15 | uint32_t(d.window) << 12 | 8u << 8 | 20u << 3;
   // the pull-in setting: whole-cycle angle, gate, window of 8 pairs
   if (d.pull) w[4] |= 1u << 24 | 1u << 25 | 3u << 26;
   w[5] = 3u << 24 | uint32_t(floor_db + 5) << 16 | (uint32_t(t_offset) & 0xffff);
@@ -132,6 +131,7 @@ Design sweep_design(int periods, bool dynamic) {
   d.pll = periods == 1 ? 15.0 : periods == 2 ? 12.0 : periods <= 5 ? 10.0 : periods == 10 ? 6.0 : 3.0;
   d.dll = periods <= 2 ? 1.0 : 0.5;
   d.third = dynamic;
+  d.extend = true;
   return d;
 }
 
@@ -254,6 +254,9 @@ int run_pull(bool third, double cerr, unsigned seed) {
   std::vector<uint64_t> lock_from(cases, ~0ull), lock_at(cases, ~0ull), switch_block(cases, 0);
   std::vector<bool> switched(cases, false), held(cases, true), synced(cases, false);
   std::vector<double> worst_phase(cases, 0.0), worst_code(cases, 0.0);
+  // after the switch: measurements with the PLL lock flag clear, and the first with bit sync
+  std::vector<int> unlocked(cases, 0), measured(cases, 0);
+  std::vector<uint64_t> sync_at(cases, ~0ull), unlocked_last(cases, ~0ull);
   const uint64_t last_block = target + 4 * (2600 + 1300);
   for (uint64_t b = 0; b < last_block; ++b) {
     feed_block(fe, model, b);
@@ -301,7 +304,14 @@ int run_pull(bool third, double cerr, unsigned seed) {
           switch_block[c] = to;
           switched[c] = true;
         }
-      } else if (r.beat[1] >= 512 * (switch_block[c] + 1200)) {
+      }
+      if (switched[c] && r.beat[1] >= 512 * switch_block[c]) {
+        ++measured[c];
+        unlocked[c] += !lock;
+        if (!lock) unlocked_last[c] = r.beat[1];
+        if (((r.beat[6] >> 18) & 1) && sync_at[c] == ~0ull) sync_at[c] = r.beat[1];
+      }
+      if (switched[c] && r.beat[1] >= 512 * (switch_block[c] + 1200)) {
         const Truth t = truth(fe, c, long(r.beat[1]));
         held[c] = held[c] && lock;
         worst_phase[c] = std::max(worst_phase[c], std::fabs(phase_error(t, r)));
@@ -319,13 +329,21 @@ int run_pull(bool third, double cerr, unsigned seed) {
   int failures = warnings.empty() ? 0 : 1;
   for (int k = 0; k < cases; ++k) {
     const double lock_ms = lock_at[k] == ~0ull ? -1.0 : double(lock_at[k] - start) / 2048.0;
+    // the specification's figures after the switch: the lock flag set again within 250 ms and
+    // bit sync within 500 ms
+    const bool after_ok = unlocked_last[k] == ~0ull || unlocked_last[k] <= 512 * switch_block[k] + 250 * 2048;
+    const bool sync_ok = sync_at[k] != ~0ull && sync_at[k] <= 512 * switch_block[k] + 500 * 2048;
     const bool ok = switched[k] && lock_ms <= bound_ms && held[k] && synced[k] && worst_phase[k] <= 0.1 &&
-                    worst_code[k] <= 0.15;
+                    worst_code[k] <= 0.15 && after_ok && sync_ok;
     failures += !ok;
+    const double sync_ms = sync_at[k] == ~0ull ? -1.0 : double(sync_at[k] - 512 * switch_block[k]) / 2048.0;
+    const double clear_ms =
+        unlocked_last[k] == ~0ull ? -1.0 : double(unlocked_last[k] - 512 * switch_block[k]) / 2048.0;
     std::printf("PULL order=%d freq_error=%+.0f code_error=%+.2f lock_ms=%.1f bound_ms=%ld held=%d sync=%d "
-                "worst_phase=%.3f worst_code=%.3f %s\n",
+                "unlocked_after_switch=%d/%d last_unlocked_ms=%.0f sync_after_switch_ms=%.0f worst_phase=%.3f "
+                "worst_code=%.3f %s\n",
                 third ? 3 : 2, -250.0 + 125.0 * k, cerr, lock_ms, bound_ms, int(held[k]), int(synced[k]),
-                worst_phase[k], worst_code[k], ok ? "ok" : "FAIL");
+                unlocked[k], measured[k], clear_ms, sync_ms, worst_phase[k], worst_code[k], ok ? "ok" : "FAIL");
   }
   std::printf("%d passed, %d failed\n", cases - failures, failures);
   return failures ? 1 : 0;
@@ -334,6 +352,7 @@ int run_pull(bool third, double cerr, unsigned seed) {
 struct Case {
   double cn0;
   std::vector<double> estimates;
+  std::vector<bool> search;
   double loss = 0.0, square = 0.0;
   int samples = 0;
   double last = -1.0;
@@ -706,7 +725,8 @@ int main(int argc, char **argv) {
   model.epoch_schedule(true, 512 * (target + 4) + 117, 4096);
 
   const long settle_ms = 200;
-  const long run_ms = settle_ms + 600 + long(periods) * (1 << kWindow) * (windows + 1);
+  const long window_ms = long(periods) << (kWindow + mgb::window_extension(periods));
+  const long run_ms = settle_ms + 600 + window_ms * (windows + 1);
   const uint64_t blocks = uint64_t(run_ms) * 4 + 16;
   const uint64_t from = 512 * (target + 4 * settle_ms);
   for (uint64_t b = 0; b < blocks; ++b) {
@@ -741,7 +761,12 @@ int main(int argc, char **argv) {
                     int(r.beat[6] >> 40 & 31));
       }
       const double v = double(r.beat[6] & 0xffff) / 256.0;
-      if (r.beat[1] >= from && v != e.last) e.estimates.push_back(v);
+      // before bit sync with N > 1 a window holds the one-period integrations of the edge search
+      const bool search = periods > 1 && !((r.beat[6] >> 18) & 1);
+      if (r.beat[1] >= from && v != e.last) {
+        e.estimates.push_back(v);
+        e.search.push_back(search);
+      }
       e.last = v;
       if (r.beat[1] < from) continue;
       const Truth t = truth(fe, c, long(r.beat[1]));
@@ -766,22 +791,30 @@ int main(int argc, char **argv) {
     const double offset_loss = e.samples ? e.loss / e.samples : 0.0;
     const double prompt = e.cn0 - 0.185 - 0.050 -
                           10.0 * std::log10(1.0 + (power - std::pow(10.0, e.cn0 / 10.0)) / kFs) + offset_loss;
-    double mean = 0.0, spread = 0.0;
+    double mean = 0.0, spread = 0.0, variance = 0.0;
     for (double v : e.estimates) mean += v - prompt;
     if (n) mean /= n;
     for (double v : e.estimates) spread += (v - prompt - mean) * (v - prompt - mean);
     if (n > 1) spread = std::sqrt(spread / (n - 1));
-    const double bias = kBias[row][k], sigma = kSpread[row][k];
-    // no bound at 30 dB-Hz and 1 ms, where the case is only reported
-    const bool bounded = !(k == 0 && periods == 1);
-    const double limit = (k == 0 ? 0.6 : 0.3) + 3.0 * sigma / std::sqrt(double(n ? n : 1));
-    int outside = 0;
-    for (double v : e.estimates) outside += std::fabs(v - prompt - bias) > 4.0 * sigma;
-    const bool ok = !bounded || (n > 0 && std::fabs(mean) <= limit && outside == 0);
+    int outside = 0, searched = 0;
+    for (int j = 0; j < n; ++j) {
+      const bool search = e.search[j];
+      const double bias = search ? kSearchBias[row][k] : kBias[row][k];
+      const double sigma = search ? kSearchSpread[row][k] : kSpread[row][k];
+      // the specification's single-window range, wider below at 30 dB-Hz
+      const double below = k == 0 ? 6.5 : 4.5;
+      const double error = e.estimates[j] - prompt - bias;
+      outside += error < -below * sigma || error > 5.0 * sigma;
+      variance += sigma * sigma;
+      searched += search;
+    }
+    // three standard errors of the mean of windows with the specified spreads
+    const double limit = (k == 0 ? 0.6 : 0.3) + 3.0 * std::sqrt(variance) / double(n ? n : 1);
+    const bool ok = n > 0 && std::fabs(mean) <= limit && outside == 0;
     failures += !ok;
-    std::printf("CN0 periods=%d dynamic=%d cn0=%.1f prompt=%.2f windows=%d bias=%+.2f spread=%.2f "
+    std::printf("CN0 periods=%d dynamic=%d cn0=%.1f prompt=%.2f windows=%d search=%d bias=%+.2f spread=%.2f "
                 "limit=%.2f outside=%d code_rms=%.4f %s\n",
-                periods, dynamic, e.cn0, prompt, n, mean, spread, limit, outside,
+                periods, dynamic, e.cn0, prompt, n, searched, mean, spread, limit, outside,
                 e.samples ? std::sqrt(e.square / e.samples) : 0.0, ok ? "ok" : "FAIL");
     if (!ok) {
       std::printf("  windows:");

@@ -112,11 +112,26 @@ int64_t recip_newton(uint32_t mantissa, uint32_t seed) {
   return mac(int64_t(seed), e, 0, 15);
 }
 
-int window_bias(int w) {
-  if (w <= 0) return 0;
-  const double updates = double(1 << w);
-  const double bias = 2560.0 / std::log(10.0) * (std::log(updates / 2.0) - digamma((updates - 1.0) / 2.0));
-  return int(std::lround(bias));
+int window_bias(int v) {
+  int bias = 0;
+  if (v > 0 && v < kWindowShifts) {
+    const double updates = double(1 << v);
+    bias = int(std::lround(2560.0 / std::log(10.0) * (std::log(updates / 2.0) - digamma((updates - 1.0) / 2.0))));
+  }
+  return bias;
+}
+
+int length_offset(int n) {
+  int offset = 0;
+  if (n >= 1 && n <= kLengthOffsets) offset = int(std::lround(2560.0 * std::log10(double(n))));
+  return offset;
+}
+
+// the largest e of 3 or less with 2^e L <= 8
+int window_extension(int length) {
+  int e = 3;
+  while (e > 0 && (length << e) > 8) --e;
+  return e;
 }
 
 // Q(rho) of the envelope estimate for a prompt signal-to-noise ratio rho, in dB
@@ -228,6 +243,7 @@ LoopProfile decode_profile(const uint32_t w[kProfileWords]) {
   p.fll_wide = ((w[4] >> 24) & 1) != 0;
   p.fll_gate = ((w[4] >> 25) & 1) != 0;
   p.fll_window = int((w[4] >> 26) & 7);
+  p.cn0_extend = ((w[4] >> 29) & 1) != 0;
   p.t_offset = int(int16_t(uint16_t(w[5] & 0xffff)));
   p.cn0_threshold = int((w[5] >> 16) & 0xff);
   p.cn0_hysteresis = int((w[5] >> 24) & 15);
@@ -236,10 +252,13 @@ LoopProfile decode_profile(const uint32_t w[kProfileWords]) {
 
 namespace {
 
-int32_t operand(uint64_t beat_half, int shift) {
-  const int64_t x = int64_t(int32_t(uint32_t(beat_half))) >> shift;
+int32_t clamp_operand(int64_t x) {
   const int64_t limit = (int64_t(1) << 22) - 1;
   return int32_t(x > limit ? limit : x < -limit ? -limit : x);
+}
+
+int32_t operand(uint64_t beat_half, int shift) {
+  return clamp_operand(int64_t(int32_t(uint32_t(beat_half))) >> shift);
 }
 
 int bit_length(uint64_t v) { return v == 0 ? 0 : 64 - __builtin_clzll(v); }
@@ -254,6 +273,12 @@ int short_gain_shift(int n_periods) {
   const int v = (3 * n_periods) / 2;
   return v <= 1 ? 0 : bit_length(uint64_t(v)) - 1;
 }
+
+// log2 of the FLL window from the profile field: 1 acts as 2 and 5 to 7 as 4
+int fll_window_log(int field) { return field == 1 ? 2 : std::min(field, 4); }
+
+// whether N divides Nb, the condition of bit synchronization with N <= Nb <= 20
+bool divides(int n_periods, int bit_period) { return n_periods >= 1 && bit_period % n_periods == 0; }
 
 // a gain field applied to a discriminator, MAC(g.m, e << 8, g.s, c)
 int64_t gain(int m, int s, int e, int64_t c) { return mac(m, int64_t(e) * 256, c, s); }
@@ -313,7 +338,6 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int length = (pi - s.period_index) & 0xffff;
   const bool continuous = s.period_valid && length == s.next_length;
   const bool short_integration = continuous && length < n_periods;
-  const bool regular = continuous && length == n_periods;
   trace_.continuous = continuous;
   trace_.short_integration = short_integration;
 
@@ -327,7 +351,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   const int64_t dot = mac(s.prompt_q, qp, mac(s.prompt_i, ip, s.fll_dot, 0), 0);
   const bool measured = s.prompt_valid && continuous;
   const int pairs = s.fll_pairs + 1;
-  const bool fll_end = measured && pairs == (1 << p.fll_window);
+  const int fll_window = fll_window_log(p.fll_window);
+  const bool fll_end = measured && pairs >= (1 << fll_window);
   int ef = 0;
   if (fll_end && !(cross == 0 && dot == 0)) {
     const uint64_t both = uint64_t(magnitude_bits(cross) | magnitude_bits(dot));
@@ -348,7 +373,8 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   trace_.me = me;
   trace_.ml = ml;
 
-  const bool bits_on = p.bit_period >= 2 && p.bit_period <= 20 && n_periods <= p.bit_period;
+  const bool bits_on = p.bit_period >= 2 && p.bit_period <= 20 && n_periods <= p.bit_period &&
+                       divides(n_periods, p.bit_period);
   const int old_position = s.position;
 
   // bit position
@@ -373,10 +399,12 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   out.command.channel = channel;
   out.command.generation = int((item.beat[0] >> 24) & 0xff);
 
-  if (short_path || !measured || fll_end) {
+  // an invalid integration drops its pairs and keeps the window
+  if (!continuous || (measured && !short_path && fll_end)) {
     s.fll_cross = 0;
     s.fll_dot = 0;
     s.fll_pairs = 0;
+  } else if (short_path || !measured) {
   } else {
     s.fll_cross = wrap_signed(cross, 50);
     s.fll_dot = wrap_signed(dot, 50);
@@ -385,9 +413,14 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
 
   if (short_path) {
     s.prompt_valid = false;
-    s.asum = 0;
-    s.psum = 0;
+    s.lock_i = 0;
+    s.lock_q = 0;
+    s.lock_length = 0;
+    s.first_envelope = 0;
+    s.deviation_sum = 0;
+    s.square_sum = 0;
     s.count = 0;
+    s.single = false;
     if (bits_on && s.sync) s.bit_bad = true;
   } else {
     trace_.full = true;
@@ -395,17 +428,47 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     trace_.ef = ef;
     trace_.d = d;
 
-    // lock detectors
-    const int64_t ii = mac(ip, ip, 0, 16);
-    const int64_t nbp = mac(qp, qp, ii, 16);
-    const int64_t nbd = mac(qp, -int64_t(qp), ii, 16);
-    const int32_t fp = wrap32(int64_t(s.fp) + (int64_t(wrap32(nbp - s.fp)) >> p.lock_shift));
-    const int32_t fd = wrap32(int64_t(s.fd) + (int64_t(wrap32(nbd - s.fd)) >> p.lock_shift));
-    const int64_t lk = mac(p.lock_fraction, -(int64_t(fp) >> 5), (int64_t(fd) >> 5) * 64, 0);
+    // lock operands: the prompt, or the sum of a lock group of short integrations
+    int32_t ik = ip;
+    int32_t qk = qp;
+    bool lock_test = true;
+    if (short_integration) {
+      const int32_t gi = s.lock_i + ip;
+      const int32_t gq = s.lock_q + qp;
+      const int gl = s.lock_length + length;
+      if (gl >= n_periods) {
+        ik = clamp_operand(gi);
+        qk = clamp_operand(gq);
+        s.lock_i = 0;
+        s.lock_q = 0;
+        s.lock_length = 0;
+      } else {
+        lock_test = false;
+        s.lock_i = gi;
+        s.lock_q = gq;
+        s.lock_length = gl;
+      }
+    } else {
+      s.lock_i = 0;
+      s.lock_q = 0;
+      s.lock_length = 0;
+    }
+    trace_.lock_test = lock_test;
+
+    // lock detectors, held while a lock group fills
     const bool lock_before = s.pll_lock;
-    s.fp = fp;
-    s.fd = fd;
-    s.pll_lock = lk >= 0;
+    if (lock_test) {
+      const int64_t ki = mac(ik, ik, 0, 16);
+      const int64_t kq = mac(qk, qk, 0, 16);
+      const int64_t lp = ki + kq;
+      const int64_t ld = ki - kq;
+      const int32_t fp = wrap32(int64_t(s.fp) + (int64_t(wrap32(lp - s.fp)) >> p.lock_shift));
+      const int32_t fd = wrap32(int64_t(s.fd) + (int64_t(wrap32(ld - s.fd)) >> p.lock_shift));
+      const int64_t lk = mac(p.lock_fraction, -(int64_t(fp) >> 5), (int64_t(fd) >> 5) * 64, 0);
+      s.fp = fp;
+      s.fd = fd;
+      s.pll_lock = lk >= 0;
+    }
 
     // carrier and code filters
     const int64_t va = int64_t(uint64_t(s.vel) + uint64_t(s.acc));
@@ -415,9 +478,9 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     const int64_t t1 = gain(p.k2m, std::min(63, p.k2s + scale), ep, va);
     const int64_t acc = gain(p.k3m, std::min(63, p.k3s + 2 * scale), ep, s.acc);
     // the FLL is applied once per window, and not at all in PLL lock when gated
-    if (p.kfm != 0 && p.kfs < p.fll_window) warn("profile FLL gain shift below the FLL window");
+    if (p.kfm != 0 && p.kfs < fll_window) warn("profile FLL gain shift below the FLL window");
     const int eg = (p.fll_gate && s.pll_lock) ? 0 : ef;
-    const int64_t vel = gain(p.kfm, std::max(0, p.kfs - p.fll_window), eg, t1);
+    const int64_t vel = gain(p.kfm, std::max(0, p.kfs - fll_window), eg, t1);
     const int32_t f = int32_t(uint32_t(uint64_t(fnew) >> 16));
     const int64_t df = int64_t(f) - int64_t(s.fref);
     if (p.as < 8) warn("profile aiding shift below 8");
@@ -430,41 +493,63 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     s.acc = acc;
     s.base = base;
 
-    // C/N0 window on the prompt envelope, regular updates only
-    if (!regular) {
-      s.asum = 0;
-      s.psum = 0;
-      s.count = 0;
-    } else {
-      s.asum = uint32_t(s.asum + uint32_t(mp));
-      s.psum = (s.psum + uint64_t(nbp)) & ((uint64_t(1) << 40) - 1);
-      s.count = (s.count + 1) & 0xff;
-    }
-    if (regular && s.count == (1 << p.cn0_window)) {
-      const int w = p.cn0_window;
-      const int64_t a = int64_t(s.asum >> w);
-      const int64_t u = int64_t((s.psum << 1) >> w);
-      const int64_t g = mac(a, kEnvelopeGain, 0, 24);
-      const int64_t ps = mac(g, g, -u, 15);
-      const int64_t pn = mac(g, -g, 2 * u, 15);
+    // C/N0 window evaluated at the first full update after it fills
+    const int window_length = s.single ? 1 : n_periods;
+    const int shift = p.cn0_window + (p.cn0_extend ? window_extension(window_length) : 0);
+    if (s.count >= (1 << shift)) {
+      const int64_t mean_deviation = s.deviation_sum >> shift;
+      const int64_t mean_square = int64_t(s.square_sum >> shift);
+      const int64_t mean = int64_t(s.first_envelope) + mean_deviation;
+      const int64_t variance = mac(mean_deviation, -mean_deviation, mean_square, 8);
+      const int64_t ps = mac(mean, mean, -variance, 8);
+      const int64_t pn = mac(mean_deviation, -mean_deviation, 2 * mean_square, 7);
       // the ratio, corrected for the envelope's rise near the noise
       const int64_t q = int64_t(log_level(uint64_t(std::max<int64_t>(ps, 1))).level) -
                         log_level(uint64_t(std::max<int64_t>(pn, 1))).level;
+      const int offset = s.single ? length_offset(std::min(n_periods, kLengthOffsets)) : 0;
       int64_t cn0 = 0;
       if (q >= kEnvelopeStart) {
-        cn0 = q - envelope_correction(int((q - kEnvelopeStart) >> 5)) + p.t_offset - window_bias(w);
+        cn0 = q - envelope_correction(int((q - kEnvelopeStart) >> 5)) + p.t_offset + offset - window_bias(shift);
         cn0 = std::min<int64_t>(65535, std::max<int64_t>(0, cn0));
       }
       s.cn0 = int(cn0);
-      s.asum = 0;
-      s.psum = 0;
+      s.first_envelope = 0;
+      s.deviation_sum = 0;
+      s.square_sum = 0;
       s.count = 0;
+      s.single = false;
       if (s.cn0 >= 256 * p.cn0_threshold) {
         s.code_lock = true;
       } else if (s.cn0 < 256 * (p.cn0_threshold - p.cn0_hysteresis)) {
         s.code_lock = false;
       }
       trace_.window_closed = true;
+    }
+
+    // Windows hold continuous integrations of N periods, or of one period (which never
+    // straddles a bit edge), and of N periods only once they are on the bit edges. Other
+    // continuous updates pass the window by, and a discontinuity empties it.
+    const bool aligned = length == 1 || !bits_on || s.sync;
+    const bool countable = continuous && (length == 1 || length == n_periods) && aligned;
+    if (!continuous) {
+      s.first_envelope = 0;
+      s.deviation_sum = 0;
+      s.square_sum = 0;
+      s.count = 0;
+      s.single = false;
+    } else if (!countable) {
+      // the window keeps its updates
+    } else if (s.count == 0 || s.single != (length == 1)) {
+      s.first_envelope = uint32_t(mp);
+      s.deviation_sum = 0;
+      s.square_sum = 0;
+      s.count = 1;
+      s.single = length == 1;
+    } else {
+      const int64_t deviation = mp - int64_t(s.first_envelope);
+      s.deviation_sum = wrap_signed(s.deviation_sum + deviation, 35);
+      s.square_sum = uint64_t(mac(deviation, deviation, int64_t(s.square_sum), 8)) & ((uint64_t(1) << 50) - 1);
+      s.count = (s.count + 1) & 0x7ff;
     }
 
     // bit synchronization histogram
@@ -540,6 +625,15 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
   s.period_index = pi;
   s.period_valid = true;
   s.next_length = (out.command.has_command && out.command.align) ? out.command.int_count : n_periods;
+
+  // ACC in the scale of the next integration, short or N periods
+  const int acc_shift = short_gain_shift(n_periods);
+  const bool next_short = s.next_length < n_periods;
+  if (short_integration && !next_short) {
+    s.acc = int64_t(uint64_t(s.acc) << acc_shift);
+  } else if (!short_integration && next_short) {
+    s.acc = s.acc >> acc_shift;
+  }
 }
 
 uint64_t Loop::status_of(const LoopState &s) {

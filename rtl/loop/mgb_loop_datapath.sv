@@ -54,11 +54,15 @@ module mgb_loop_datapath
 
   function automatic logic step_is(input logic [StepWidth-1:0] step,
                                    input logic [StepWidth-1:0] target);
-    return step == target;
+    logic matched;
+    matched = step == target;
+    step_is = matched;
   endfunction
 
   function automatic operand_t gain_operand(input logic signed [AngleWidth-1:0] value);
-    return operand_t'($signed({value, 8'd0}));
+    operand_t operand;
+    operand = operand_t'($signed({value, 8'd0}));
+    gain_operand = operand;
   endfunction
 
   logic active;
@@ -90,6 +94,7 @@ module mgb_loop_datapath
   logic continuous_q;
   logic measured_q;
   logic regular_q;
+  logic one_period_q;
   logic short_length_q;
 
   assign period_step = period_index_i - track_q.last_period;
@@ -101,6 +106,8 @@ module mgb_loop_datapath
           track_q.prompt_valid;
       regular_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
           (track_q.next_length == int_periods_i);
+      one_period_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
+          (track_q.next_length == IntCountWidth'(1));
       short_length_q <= track_q.period_valid && (period_step == 16'(track_q.next_length)) &&
           (track_q.next_length < int_periods_i);
     end
@@ -130,7 +137,7 @@ module mgb_loop_datapath
                                                       input logic [ShiftWidth:0] extra);
     logic [ShiftWidth+1:0] total;
     total = (ShiftWidth + 2)'(shift) + (ShiftWidth + 2)'(extra);
-    return (total > (ShiftWidth + 2)'(MaxShift)) ? ShiftWidth'(MaxShift) : ShiftWidth'(total);
+    add_shift = (total > (ShiftWidth + 2)'(MaxShift)) ? ShiftWidth'(MaxShift) : ShiftWidth'(total);
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -148,19 +155,35 @@ module mgb_loop_datapath
   end
 
   // FLL window, and its gain once per window
+  localparam int unsigned FllWindowWidth = 3;
+  localparam logic [FllWindowWidth-1:0] FllWindowLargest = 3'd4;
+
+  logic [FllWindowWidth-1:0] fll_window;
   logic [FllCountWidth-1:0] fll_count_q;
   logic fll_end_q;
   logic [ShiftWidth-1:0] velocity_shift_q;
   logic fll_gated;
 
+  // A window of two pairs cancels on one bit change, so a write of 1 takes four pairs
+  always_comb begin
+    if (profile_i.fll_window == 3'd1) begin
+      fll_window = 3'd2;
+    end else if (profile_i.fll_window > FllWindowLargest) begin
+      fll_window = FllWindowLargest;
+    end else begin
+      fll_window = profile_i.fll_window;
+    end
+  end
+
+  // The window ends on J' >= M, so that lowering the field closes an open window
   always_ff @(posedge clk_i) begin
     if (active && step_is(step_i, StepFllWindow)) begin
       fll_count_q <= measured_q ? track_q.fll_count + 1'b1 : '0;
       fll_end_q <= measured_q &&
-          ((FllCountWidth + 1)'(track_q.fll_count) + 1'b1 ==
-           (FllCountWidth + 1)'(1) << profile_i.fll_window);
-      velocity_shift_q <= (profile_i.fll.shift > ShiftWidth'(profile_i.fll_window)) ?
-          profile_i.fll.shift - ShiftWidth'(profile_i.fll_window) : '0;
+          ((FllCountWidth + 1)'(track_q.fll_count) + 1'b1 >=
+           (FllCountWidth + 1)'(1) << fll_window);
+      velocity_shift_q <= (profile_i.fll.shift > ShiftWidth'(fll_window)) ?
+          profile_i.fll.shift - ShiftWidth'(fll_window) : '0;
     end
   end
 
@@ -203,7 +226,10 @@ module mgb_loop_datapath
   logic signed [AngleWidth-1:0] code_error_next;
   logic [16:0] recip_mantissa_next;
   logic [15:0] recip_seed_next;
-  operand_t average_next;
+  operand_t deviation;
+  operand_t mean_deviation;
+  operand_t mean;
+  accum_t mean_square;
   operand_t mac_a;
   operand_t mac_b;
   accum_t mac_c;
@@ -213,7 +239,6 @@ module mgb_loop_datapath
   tag_t mac_tag;
 
   // Filter results
-  accum_t power_i_q;
   logic [CarrierRateWidth-1:0] carrier_rate_q;
   logic signed [CarrierRateWidth:0] carrier_change_q;
   accum_t integral_q;
@@ -222,8 +247,7 @@ module mgb_loop_datapath
 
   // Lock detectors and C/N0
   logic [EnvelopeWidth-1:0] envelope;
-  accum_t twice_power;
-  operand_t envelope_gain_q;
+  logic cn0_aligned;
   logic signed [31:0] filtered_power_q;
   logic signed [31:0] filtered_difference_q;
   logic pll_lock_q;
@@ -238,20 +262,61 @@ module mgb_loop_datapath
       .step_i               (step_i),
       .envelope_i           (envelope),
       .short_i              (short_i),
+      .continuous_i         (continuous_q),
       .regular_i            (regular_q),
+      .one_period_i         (one_period_q),
+      .aligned_i            (cn0_aligned),
+      .int_periods_i        (int_periods_i),
       .profile_i            (profile_i),
       .power_i              (power_q),
       .code_lock_i          (track_q.code_lock),
+      .filtered_power_i     (filtered_power_q),
+      .filtered_difference_i(filtered_difference_q),
       .mac_result_i         (mac_result),
-      .average_o            (average_next),
-      .twice_power_o        (twice_power),
-      .filtered_power_o     (filtered_power_q),
-      .filtered_difference_o(filtered_difference_q),
-      .pll_lock_o           (pll_lock_q),
+      .deviation_o          (deviation),
+      .mean_deviation_o     (mean_deviation),
+      .mean_o               (mean),
+      .mean_square_o        (mean_square),
       .window_end_o         (window_end_q),
       .cn0_o                (cn0_q),
       .code_lock_o          (code_lock_q),
       .power_o              (power_o)
+  );
+
+  // PLL lock, on N periods also during the edge search
+  prompt_t lock_operand_i;
+  prompt_t lock_operand_q;
+  logic signed [GroupSumWidth-1:0] group_i;
+  logic signed [GroupSumWidth-1:0] group_q;
+  logic [GroupLengthWidth-1:0] group_length;
+
+  mgb_loop_lock u_lock (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .run_i                (active),
+      .step_i               (step_i),
+      .short_i              (short_i),
+      .short_length_i       (short_length_q),
+      .length_i             (track_q.next_length),
+      .int_periods_i        (int_periods_i),
+      .prompt_i_i           (scaled_prompt_i),
+      .prompt_q_i           (scaled_prompt_q),
+      .group_i_i            (histogram_q.group_i),
+      .group_q_i            (histogram_q.group_q),
+      .group_length_i       (histogram_q.group_length),
+      .filtered_power_i     (power_q.filtered_power),
+      .filtered_difference_i(power_q.filtered_difference),
+      .pll_lock_i           (track_q.pll_lock),
+      .lock_shift_i         (profile_i.lock_shift),
+      .mac_result_i         (mac_result),
+      .operand_i_o          (lock_operand_i),
+      .operand_q_o          (lock_operand_q),
+      .filtered_power_o     (filtered_power_q),
+      .filtered_difference_o(filtered_difference_q),
+      .pll_lock_o           (pll_lock_q),
+      .group_i_o            (group_i),
+      .group_q_o            (group_q),
+      .group_length_o       (group_length)
   );
 
   // The FLL term is dropped in lock when the profile gates it
@@ -276,9 +341,6 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_c = accum_t'(track_q.dot_sum);
         end
-        StepPowerI: begin
-          mac_valid = 1'b1;
-        end
         StepCross: begin
           mac_valid = 1'b1;
           mac_c = mac_result;
@@ -287,13 +349,11 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_c = mac_result;
         end
-        StepPower: begin
+        StepLockSquareI: begin
           mac_valid = 1'b1;
-          mac_c = mac_result;
         end
-        StepDifference: begin
+        StepLockSquareQ: begin
           mac_valid = 1'b1;
-          mac_c = power_i_q;
         end
         StepLock: begin
           mac_valid = 1'b1;
@@ -303,7 +363,7 @@ module mgb_loop_datapath
           mac_valid = 1'b1;
           mac_c = filter_q.velocity;
         end
-        StepEnvelopeGain: begin
+        StepSquare: begin
           mac_valid = 1'b1;
         end
         StepIntegral: begin
@@ -321,13 +381,17 @@ module mgb_loop_datapath
         StepQuotient: begin
           mac_valid = 1'b1;
         end
-        StepSignal: begin
-          mac_valid = 1'b1;
-          mac_c = -twice_power;
-        end
         StepNoise: begin
           mac_valid = 1'b1;
-          mac_c = twice_power <<< 1;
+          mac_c = mean_square <<< 1;
+        end
+        StepVariance: begin
+          mac_valid = 1'b1;
+          mac_c = mean_square;
+        end
+        StepSignal: begin
+          mac_valid = 1'b1;
+          mac_c = -mac_result;
         end
         StepAidLow: begin
           mac_valid = 1'b1;
@@ -371,11 +435,6 @@ module mgb_loop_datapath
           next_a = operand_t'($signed(track_q.prompt_i));
           next_b = operand_t'(scaled_prompt_i);
         end
-        StepPowerI - 6'd1: begin
-          next_a = operand_t'(scaled_prompt_i);
-          next_b = operand_t'(scaled_prompt_i);
-          next_shift = 6'd16;
-        end
         StepCross - 6'd1: begin
           next_a = -operand_t'($signed(track_q.prompt_q));
           next_b = operand_t'(scaled_prompt_i);
@@ -384,14 +443,14 @@ module mgb_loop_datapath
           next_a = operand_t'($signed(track_q.prompt_q));
           next_b = operand_t'(scaled_prompt_q);
         end
-        StepPower - 6'd1: begin
-          next_a = operand_t'(scaled_prompt_q);
-          next_b = operand_t'(scaled_prompt_q);
+        StepLockSquareI - 6'd1: begin
+          next_a = operand_t'(lock_operand_i);
+          next_b = operand_t'(lock_operand_i);
           next_shift = 6'd16;
         end
-        StepDifference - 6'd1: begin
-          next_a = operand_t'(scaled_prompt_q);
-          next_b = -operand_t'(scaled_prompt_q);
+        StepLockSquareQ - 6'd1: begin
+          next_a = operand_t'(lock_operand_q);
+          next_b = operand_t'(lock_operand_q);
           next_shift = 6'd16;
         end
         StepLock - 6'd1: begin
@@ -403,10 +462,10 @@ module mgb_loop_datapath
           next_b = gain_operand(phase_error_next);
           next_shift = profile_i.pll_proportional.shift;
         end
-        StepEnvelopeGain - 6'd1: begin
-          next_a = average_next;
-          next_b = operand_t'(EnvelopeGain);
-          next_shift = 6'd24;
+        StepSquare - 6'd1: begin
+          next_a = deviation;
+          next_b = deviation;
+          next_shift = 6'd8;
         end
         StepIntegral - 6'd1: begin
           next_a = operand_t'({1'b0, profile_i.pll_integral.mantissa});
@@ -428,15 +487,20 @@ module mgb_loop_datapath
           next_b = operand_t'(recip_seed);
           next_shift = 6'd15;
         end
-        StepSignal - 6'd1: begin
-          next_a = envelope_gain_q;
-          next_b = envelope_gain_q;
-          next_shift = 6'd15;
-        end
         StepNoise - 6'd1: begin
-          next_a = envelope_gain_q;
-          next_b = -envelope_gain_q;
-          next_shift = 6'd15;
+          next_a = mean_deviation;
+          next_b = -mean_deviation;
+          next_shift = 6'd7;
+        end
+        StepVariance - 6'd1: begin
+          next_a = mean_deviation;
+          next_b = -mean_deviation;
+          next_shift = 6'd8;
+        end
+        StepSignal - 6'd1: begin
+          next_a = mean;
+          next_b = mean;
+          next_shift = 6'd8;
         end
         StepAidLow - 6'd1: begin
           next_a = operand_t'(profile_i.ratio);
@@ -529,7 +593,6 @@ module mgb_loop_datapath
   always_ff @(posedge clk_i) begin
     if (active) begin
       unique case (step_i)
-        StepPowerI + MacLatency: power_i_q <= mac_result;
         StepCarrier + MacLatency: begin
           carrier_rate_q <= mac_result[RateFraction+:CarrierRateWidth];
           carrier_change_q <= (CarrierRateWidth + 1)'($signed(
@@ -543,13 +606,6 @@ module mgb_loop_datapath
         StepVelocity + MacLatency: velocity_q <= mac_result;
         default: ;
       endcase
-    end
-  end
-
-  // The envelope gain leaves the MAC in the step the carrier change is formed
-  always_ff @(posedge clk_i) begin
-    if (active && step_i == StepEnvelopeGain + MacLatency) begin
-      envelope_gain_q <= operand_t'(mac_result);
     end
   end
 
@@ -611,8 +667,32 @@ module mgb_loop_datapath
   logic [IntCountWidth-1:0] command_count;
 
   assign search = search_enabled && pll_lock_q && !bit_sync;
+
+  // A C/N0 window takes N-period integrations only once they are on the bit edges
+  assign cn0_aligned = one_period_q || !search_enabled || track_q.bit_sync;
   assign command_align = align || search;
   assign command_count = align ? align_count : search ? IntCountWidth'(1) : '0;
+
+  // ACC in the scale of the next integration, short or N periods, set once the command is known
+  accum_t acceleration_rescaled_q;
+  accum_t acceleration_new;
+  logic   next_short;
+
+  assign acceleration_new = short_i ? filter_q.acceleration : acceleration_q;
+  assign next_short = !short_i && command_align &&
+      (IntCountWidth + 1)'(command_count) < (IntCountWidth + 1)'(int_periods_i);
+
+  always_ff @(posedge clk_i) begin
+    if (active && step_is(step_i, StepRescale)) begin
+      if (short_length_q && !next_short) begin
+        acceleration_rescaled_q <= acceleration_new << length_shift;
+      end else if (!short_length_q && next_short) begin
+        acceleration_rescaled_q <= acceleration_new >>> length_shift;
+      end else begin
+        acceleration_rescaled_q <= acceleration_new;
+      end
+    end
+  end
 
   // New state words
   loop_filter_t filter_next;
@@ -621,9 +701,9 @@ module mgb_loop_datapath
 
   always_comb begin
     filter_next = filter_q;
+    filter_next.acceleration = acceleration_rescaled_q;
     if (!short_i) begin
-      filter_next.velocity = velocity_q;
-      filter_next.acceleration = acceleration_q;
+      filter_next.velocity  = velocity_q;
       filter_next.code_base = mac_result;
     end
 
@@ -639,17 +719,19 @@ module mgb_loop_datapath
     track_next.bit_bad = bit_bad;
     track_next.bit_count = bit_count;
     track_next.bit_sum = bit_sum;
-    track_next.cross_sum = '0;
-    track_next.dot_sum = '0;
-    track_next.fll_count = '0;
+    // An invalid integration drops its pairs and keeps the FLL window
+    if (!continuous_q || (!short_i && measured_q && fll_end_q)) begin
+      track_next.cross_sum = '0;
+      track_next.dot_sum   = '0;
+      track_next.fll_count = '0;
+    end else if (!short_i && measured_q) begin
+      track_next.cross_sum = FllSumWidth'(fll_cross);
+      track_next.dot_sum   = FllSumWidth'(fll_dot);
+      track_next.fll_count = fll_count_q;
+    end
     if (short_i) begin
       track_next.prompt_valid = 1'b0;
     end else begin
-      if (measured_q && !fll_end_q) begin
-        track_next.cross_sum = FllSumWidth'(fll_cross);
-        track_next.dot_sum   = FllSumWidth'(fll_dot);
-        track_next.fll_count = fll_count_q;
-      end
       track_next.prompt_i = scaled_prompt_i;
       track_next.prompt_q = scaled_prompt_q;
       track_next.prompt_valid = 1'b1;
@@ -662,6 +744,9 @@ module mgb_loop_datapath
 
     histogram_next = '0;
     histogram_next.counts = counts;
+    histogram_next.group_i = group_i;
+    histogram_next.group_q = group_q;
+    histogram_next.group_length = group_length;
   end
 
   assign filter_o = filter_next;
@@ -687,14 +772,17 @@ module mgb_loop_datapath
                    active && step_i == StepCross + MacLatency |->
                    mac_out_valid && mac_tag == 8'(StepCross));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == StepEnvelopeGain + MacLatency |->
-                   mac_out_valid && mac_tag == 8'(StepEnvelopeGain));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active && step_i == StepSignal + MacLatency |->
-                   mac_out_valid && mac_tag == 8'(StepSignal));
+                   active && step_i == StepSquare + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepSquare));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == StepNoise + MacLatency |->
                    mac_out_valid && mac_tag == 8'(StepNoise));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepSignal |->
+                   mac_out_valid && mac_tag == 8'(StepVariance));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active && step_i == StepSignal + MacLatency |->
+                   mac_out_valid && mac_tag == 8'(StepSignal));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    active && step_i == StepCommand |-> mac_out_valid && mac_tag == 8'(StepCode));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
