@@ -42,6 +42,7 @@ typedef struct {
   int  sat;
   cn0_case_t sweep;
   real estimates[$];
+  bit  searched[$];   // window of the edge search
   real offset_loss;   // mean of 20 log10(1 - |tau|), dB
   real offset_rms;    // rms code offset, chips
 } cn0_result_t;
@@ -85,13 +86,17 @@ function automatic void take_cn0_estimates(longint unsigned from_sample);
     real loss = 0.0, square = 0.0;
     int n = 0;
     cn0_results[r].estimates.delete();
+    cn0_results[r].searched.delete();
     foreach (meas_kept[k]) begin
       mgb_record_t m = meas_kept[k];
       real v, tau;
       truth_t t;
       if (int'(m.header.channel) != cn0_results[r].channel) continue;
       v = status_cn0(m);
-      if (m.beat1 >= from_sample && v != last) cn0_results[r].estimates.push_back(v);
+      if (m.beat1 >= from_sample && v != last) begin
+        cn0_results[r].estimates.push_back(v);
+        cn0_results[r].searched.push_back(cn0_results[r].sweep.periods > 1 && !status_bit_sync(m));
+      end
       last = v;
       if (m.beat1 < from_sample) continue;
       t = truth_at(cn0_results[r].sat, m.beat1);
@@ -138,7 +143,7 @@ task automatic run_cn0_cases(cn0_case_t cases[$], int windows, int unsigned seed
   // edge search has ended, about half a second after the PLL lock.
   settle = 200;
   foreach (cases[k]) begin
-    longint unsigned window = longint'(cases[k].periods) << Cn0Window;
+    longint unsigned window = longint'(cases[k].periods) << window_log2(Cn0Window, cases[k].periods);
     commit_offset(k, k, hw_prns[k], cases[k].periods, 0, slots[cases[k].periods * 2 + cases[k].dynamic], target);
     if (window * (windows + 1) > span) span = window * (windows + 1);
     begin
@@ -183,44 +188,52 @@ function automatic int cn0_column(real cn0);
   return k < 0 ? 0 : (k > 4 ? 4 : k);
 endfunction
 
-// The bound of the specification: the mean of K windows within 0.5 dB of
-// the prompt's C/N0 from 35 to 50 dB-Hz and 0.6 dB at 30 dB-Hz from 2 ms
-// on, plus three spreads over sqrt(K), and every window within its bias in
-// the table less four spreads and plus five. There is no bound at 30 dB-Hz
-// and 1 ms, where the case is only reported. A case must close the K
-// windows it asked for.
+// The bound of the specification: the mean of K windows within 0.3 dB of
+// the prompt's C/N0 (0.6 dB at 30 dB-Hz) plus three times the tables'
+// spread over sqrt(K), taken here as three times the root of the sum of
+// the windows' squared spreads over K, and every window within its bias
+// in its table less four spreads and plus five. An edge-search window
+// takes the search table. A case must close the K windows it asked for.
 function automatic void check_cn0_results(int windows);
   foreach (cn0_results[r]) begin
     cn0_result_t res = cn0_results[r];
     int n = res.estimates.size();
+    int row = cn0_row(res.sweep.periods);
+    int column = cn0_column(res.sweep.cn0);
     real truth = prompt_cn0(res);
-    real bias = cn0_spec_bias[cn0_row(res.sweep.periods)][cn0_column(res.sweep.cn0)];
-    real spread_spec = cn0_spec_spread[cn0_row(res.sweep.periods)][cn0_column(res.sweep.cn0)];
-    real mean = 0.0, spread = 0.0, limit;
-    foreach (res.estimates[k]) mean += res.estimates[k] - truth;
+    real mean = 0.0, spread = 0.0, squares = 0.0, limit;
+    int searched = 0;
+    foreach (res.estimates[k]) begin
+      real s = res.searched[k] ? cn0_search_spread[row][column] : cn0_spec_spread[row][column];
+      mean += res.estimates[k] - truth;
+      squares += s * s;
+      searched += res.searched[k];
+    end
     if (n > 0) mean /= n;
     foreach (res.estimates[k]) spread += (res.estimates[k] - truth - mean) ** 2;
     if (n > 1) spread = $sqrt(spread / (n - 1));
-    limit = (res.sweep.cn0 < 32.5 ? 0.6 : 0.5) + 3.0 * spread_spec / $sqrt(real'(n > 0 ? n : 1));
-    $display("CN0 channel=%0d cn0=%0.1f prompt=%0.2f periods=%0d dynamic=%0d windows=%0d bias=%0.2f spread=%0.2f bound=%0.2f spec_bias=%0.2f spec_spread=%0.2f code_rms=%0.4f",
-             res.channel, res.sweep.cn0, truth, res.sweep.periods, res.sweep.dynamic, n, mean, spread, limit, bias,
-             spread_spec, res.offset_rms);
+    limit = (res.sweep.cn0 < 32.5 ? 0.6 : 0.3) + 3.0 * $sqrt(squares) / real'(n > 0 ? n : 1);
+    $display("CN0 channel=%0d cn0=%0.1f prompt=%0.2f periods=%0d dynamic=%0d windows=%0d searched=%0d bias=%0.2f spread=%0.2f bound=%0.2f code_rms=%0.4f",
+             res.channel, res.sweep.cn0, truth, res.sweep.periods, res.sweep.dynamic, n, searched, mean, spread,
+             limit, res.offset_rms);
     if (n < windows) begin
       fail($sformatf("channel %0d: %0d C/N0 windows closed, %0d asked for (%0.1f dB-Hz, %0d periods, %s)",
                      res.channel, n, windows, res.sweep.cn0, res.sweep.periods,
                      res.sweep.dynamic ? "dynamic" : "static"));
       if (n == 0) continue;
     end
-    if (res.sweep.cn0 < 32.5 && res.sweep.periods == 1) continue;
     if (fabs(mean) > limit)
       fail($sformatf("channel %0d: mean C/N0 error %0.2f dB over %0d windows, bound %0.2f (%0.1f dB-Hz, %0d periods, %s)",
                      res.channel, mean, n, limit, res.sweep.cn0, res.sweep.periods,
                      res.sweep.dynamic ? "dynamic" : "static"));
-    foreach (res.estimates[k])
-      if (res.estimates[k] - truth - bias < -4.0 * spread_spec || res.estimates[k] - truth - bias > 5.0 * spread_spec)
+    foreach (res.estimates[k]) begin
+      real b = res.searched[k] ? cn0_search_bias[row][column] : cn0_spec_bias[row][column];
+      real s = res.searched[k] ? cn0_search_spread[row][column] : cn0_spec_spread[row][column];
+      if (res.estimates[k] - truth - b < -4.0 * s || res.estimates[k] - truth - b > 5.0 * s)
         fail($sformatf("channel %0d: C/N0 window %0d reads %0.2f dB-Hz for a prompt at %0.2f (%0d periods, %s)",
                        res.channel, k, res.estimates[k], truth, res.sweep.periods,
                        res.sweep.dynamic ? "dynamic" : "static"));
+    end
   end
 endfunction
 

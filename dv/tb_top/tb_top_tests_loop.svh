@@ -40,15 +40,25 @@ function automatic bit [15:0] gain_field(real value);
   return {6'd0, 10'd1023};
 endfunction
 
-// The window bias B[w] of the loop engine specification, 1/256 dB
-function automatic int window_bias(int w);
-  int table_b[8] = '{0, 2183, 730, 315, 148, 72, 35, 17};
-  return table_b[w & 7];
+// The window bias B[v] of the loop engine specification, 1/256 dB
+function automatic int window_bias(int v);
+  int table_b[12] = '{0, 2183, 730, 315, 148, 72, 35, 17, 9, 4, 2, 1};
+  return table_b[v < 0 ? 0 : (v > 11 ? 11 : v)];
+endfunction
+
+// v = w + e of a window of integrations of length periods
+function automatic int window_log2(int w, int periods);
+  int e = 0;
+  while (e < 4 && (2 ** (e + 1)) * periods <= 16) e++;
+  return w + e;
 endfunction
 
 // C/N0 estimate of a window of noise alone, whole dB-Hz rounded up
 function automatic int cn0_floor(loop_design_t d);
-  return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) - window_bias(d.cn0_window) / 256.0));
+  int periods = $rtoi(d.integration * 1.0e3 + 0.5);
+  if (periods < 1) periods = 1;
+  return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) -
+                     window_bias(window_log2(d.cn0_window, periods)) / 256.0));
 endfunction
 
 // The FLL gain field, whose shift must be at least the FLL window (loop
@@ -460,15 +470,23 @@ endtask
 // The specification bounds the estimate for windows of 32 updates or more
 localparam int Cn0Window = 5;
 
-// Bias and spread of one window of 32 updates, from the loop engine
+// Bias and spread of one window with cn0_window = 5, from the loop engine
 // specification's section "C/N0 estimate", by integration (1, 2, 4, 5, 10
-// and 20 periods) and C/N0 (30 to 50 dB-Hz in 5 dB steps)
-real cn0_spec_bias[6][5] = '{'{-3.32, -0.09, 0.00, -0.05, 0.02}, '{-0.50, 0.01, -0.02, -0.00, 0.01},
-                             '{-0.10, -0.02, -0.00, -0.01, -0.07}, '{0.00, 0.03, -0.03, 0.03, -0.01},
-                             '{0.00, -0.01, -0.02, 0.03, -0.04}, '{-0.04, 0.05, 0.04, -0.01, -0.05}};
-real cn0_spec_spread[6][5] = '{'{10.31, 1.89, 1.28, 1.16, 1.11}, '{3.78, 1.38, 1.18, 1.14, 1.14},
-                               '{1.56, 1.24, 1.16, 1.14, 1.10}, '{1.44, 1.17, 1.12, 1.10, 1.13},
-                               '{1.27, 1.18, 1.15, 1.10, 1.13}, '{1.15, 1.13, 1.18, 1.12, 1.12}};
+// and 20 periods) and C/N0 (30 to 50 dB-Hz in 5 dB steps), for windows of
+// N-period integrations and for the edge search's one-period windows (row
+// 0 unused there)
+real cn0_spec_bias[6][5] = '{'{-0.07, 0.02, 0.01, -0.00, 0.01}, '{-0.04, -0.00, 0.00, 0.02, 0.00},
+                             '{-0.01, 0.02, -0.04, 0.01, -0.02}, '{0.03, 0.01, -0.02, 0.00, 0.01},
+                             '{0.00, -0.02, 0.01, 0.02, -0.02}, '{-0.03, 0.02, 0.01, -0.00, 0.00}};
+real cn0_spec_spread[6][5] = '{'{0.97, 0.40, 0.30, 0.28, 0.28}, '{0.72, 0.46, 0.42, 0.40, 0.39},
+                               '{0.76, 0.61, 0.56, 0.57, 0.54}, '{0.98, 0.83, 0.80, 0.79, 0.78},
+                               '{1.25, 1.16, 1.13, 1.12, 1.15}, '{1.24, 1.11, 1.10, 1.10, 1.16}};
+real cn0_search_bias[6][5] = '{'{-0.07, 0.02, 0.01, -0.00, 0.01}, '{-0.07, 0.02, 0.01, 0.01, 0.01},
+                               '{-0.04, 0.01, 0.01, 0.02, 0.01}, '{0.02, 0.03, 0.02, 0.00, 0.02},
+                               '{0.15, 0.05, 0.02, 0.01, 0.03}, '{0.38, 0.12, 0.07, 0.04, 0.04}};
+real cn0_search_spread[6][5] = '{'{0.97, 0.40, 0.30, 0.28, 0.28}, '{0.97, 0.39, 0.30, 0.29, 0.28},
+                                 '{0.93, 0.40, 0.31, 0.28, 0.28}, '{0.98, 0.41, 0.30, 0.28, 0.28},
+                                 '{0.94, 0.41, 0.32, 0.28, 0.28}, '{0.87, 0.40, 0.31, 0.27, 0.27}};
 
 // The C/N0 of the prompt is the signal's less the correlator's losses. The
 // three-level carrier table keeps 2.937 of its rms 3, 0.185 dB, and the 4-bit
@@ -482,8 +500,8 @@ localparam real QuantizationLoss = 0.050;
 // The front-end model's noise, per component, which no top-level test changes
 localparam real FrontEndNoiseSigma = 6.0;
 
-// The status check averages this many of a channel's last C/N0 windows
-localparam int StatusWindows = 4;
+// The status check takes a channel's last C/N0 window
+localparam int StatusWindows = 1;
 
 // Satellites a test has switched off, left out of the other satellites' noise
 bit sat_removed[int];
@@ -509,20 +527,20 @@ function automatic real prompt_cn0_of(int sat, real offset_loss);
          offset_loss;
 endfunction
 
-// Mean error of the last StatusWindows C/N0 windows of a channel against
-// the prompt's C/N0, within the specification's bias bound plus three
-// spreads over sqrt(K). A window closes where the reported value changes,
-// and the code offset is taken over the W integrations before each close.
-// The integration time comes from the spacing of the channel's last dumps.
-// For a window of W updates the spread of the table is scaled by
-// sqrt(32 / W), and the bias bound of 32 updates is kept.
+// Error of the last C/N0 window of a channel against the prompt's C/N0,
+// within the specification's bias bound plus three spreads. A window closes
+// where the reported value changes, and it is an edge-search window when
+// bit sync is on for the channel and not yet reported there. The
+// integration length comes from the spacing of the channel's last dumps.
+// For cn0_window other than 5 the spread is scaled by sqrt(2^(5 - w)).
 function automatic void check_cn0_status(int c, int sat, int window = Cn0Window);
   int closes[$];
   int mine[$];
-  longint unsigned dump_last = 0, dump_before = 0, span;
-  real last_value = 0.0, mean = 0.0, loss = 0.0, truth, limit, spread, bias, bound;
+  longint unsigned dump_last = 0, dump_before = 0, span, close_at;
+  real last_value = 0.0, value, loss = 0.0, truth, limit, spread, bias, bound;
   real length = real'(mgb_fe_code_length(fe_handle, sat));
-  int periods, row, column, n = 0;
+  int periods, row, column, n = 0, updates;
+  bit search;
   foreach (meas_kept[k]) begin
     if (int'(meas_kept[k].header.channel) != c) continue;
     mine.push_back(k);
@@ -541,40 +559,34 @@ function automatic void check_cn0_status(int c, int sat, int window = Cn0Window)
   end
   periods = $rtoi(real'(dump_last - dump_before) / fs_model * 1.0e3 + 0.5);
   row = cn0_row(periods);
-  span = longint'(real'(2 ** window) * periods * 1.0e-3 * fs_model);
-  for (int k = closes.size() - StatusWindows; k < closes.size(); k++) begin
-    longint unsigned close_at = meas_kept[mine[closes[k]]].beat1;
-    mean += status_cn0(meas_kept[mine[closes[k]]]);
-    // code offset over the window
-    foreach (mine[j]) begin
-      mgb_record_t m = meas_kept[mine[j]];
-      truth_t t;
-      real tau;
-      if (m.beat1 > close_at || m.beat1 + span < close_at) continue;
-      t = truth_at(sat, m.beat1);
-      tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
-      tau = tau - length * $floor(tau / length + 0.5);
-      loss += 20.0 * $log10(1.0 - fabs(tau));
-      n++;
-    end
+  close_at = meas_kept[mine[closes[closes.size() - 1]]].beat1;
+  value = status_cn0(meas_kept[mine[closes[closes.size() - 1]]]);
+  search = periods > 1 && !status_bit_sync(meas_kept[mine[closes[closes.size() - 1]]]);
+  updates = 2 ** window_log2(window, search ? 1 : periods);
+  span = longint'(real'(updates) * (search ? 1 : periods) * 1.0e-3 * fs_model);
+  foreach (mine[j]) begin
+    mgb_record_t m = meas_kept[mine[j]];
+    truth_t t;
+    real tau;
+    if (m.beat1 > close_at || m.beat1 + span < close_at) continue;
+    t = truth_at(sat, m.beat1);
+    tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
+    tau = tau - length * $floor(tau / length + 0.5);
+    loss += 20.0 * $log10(1.0 - fabs(tau));
+    n++;
   end
-  mean /= StatusWindows;
-  if (n == 0) begin
-    fail($sformatf("channel %0d: no measurement inside its last C/N0 windows", c));
-    return;
-  end
-  truth = prompt_cn0_of(sat, loss / n);
+  truth = prompt_cn0_of(sat, n > 0 ? loss / n : 0.0);
   column = cn0_column(truth);
-  spread = cn0_spec_spread[row][column] * $sqrt(32.0 / real'(2 ** window));
-  bias = mean - truth;
-  bound = (truth < 32.5 ? 0.6 : 0.5);
+  spread = (search ? cn0_search_spread[row][column] : cn0_spec_spread[row][column]) *
+           $sqrt(2.0 ** (5 - window));
+  bias = value - truth;
+  bound = (truth < 32.5 ? 0.6 : 0.3);
   limit = bound + 3.0 * spread / $sqrt(real'(StatusWindows));
-  $display("CN0_STATUS channel=%0d sat=%0d prompt=%0.2f periods=%0d window=%0d windows=%0d mean=%0.2f error=%0.2f bound=%0.2f",
-           c, sat, truth, periods, 2 ** window, StatusWindows, mean, bias, limit);
-  if (truth < 32.5 && periods == 1) return;
+  $display("CN0_STATUS channel=%0d sat=%0d prompt=%0.2f periods=%0d search=%0d window=%0d windows=%0d mean=%0.2f error=%0.2f bound=%0.2f",
+           c, sat, truth, periods, search, updates, StatusWindows, value, bias, limit);
   if (fabs(bias) > limit)
-    fail($sformatf("channel %0d: mean C/N0 %0.2f dB-Hz over its last %0d windows, the prompt has %0.2f, error %0.2f dB past %0.2f dB",
-                   c, mean, StatusWindows, truth, bias, limit));
+    fail($sformatf("channel %0d: C/N0 %0.2f dB-Hz in its last window, the prompt has %0.2f, error %0.2f dB past %0.2f dB",
+                   c, value, truth, bias, limit));
 endfunction
 
 // The last measurement of every watched channel reports PLL and code lock,
