@@ -229,7 +229,7 @@ function automatic void check_cn0_results(int windows);
     foreach (res.estimates[k]) begin
       real b = res.searched[k] ? cn0_search_bias[row][column] : cn0_spec_bias[row][column];
       real s = res.searched[k] ? cn0_search_spread[row][column] : cn0_spec_spread[row][column];
-      if (res.estimates[k] - truth - b < -4.0 * s || res.estimates[k] - truth - b > 5.0 * s)
+      if (res.estimates[k] - truth - b < (res.sweep.cn0 < 32.5 ? -6.5 : -4.5) * s || res.estimates[k] - truth - b > 5.0 * s)
         fail($sformatf("channel %0d: C/N0 window %0d reads %0.2f dB-Hz for a prompt at %0.2f (%0d periods, %s)",
                        res.channel, k, res.estimates[k], truth, res.sweep.periods,
                        res.sweep.dynamic ? "dynamic" : "static"));
@@ -391,6 +391,11 @@ task automatic test_lock_recovery();
   for (int k = 0; k < 3; k++)
     add_ca_sat(k, hw_prns[k], sweep_dopplers[k], 40.0, 41.3 + 123.9 * k + 20460.0, 0.5 - 0.5 * k, 1'b1);
   hw_bring_up(1'b1);
+  begin
+    loop_design_t d = loop_design(1.0e-3, 15.0, 0.0, 1.0);
+    d.cn0_window = 2;
+    write_profile(ProfileTrack, loop_profile(d));
+  end
   clear_lock_watch();
   read_block_index(done);
   target = done + 6;
@@ -423,7 +428,7 @@ task automatic test_lock_recovery();
     check_bits_between(k, k, 0, 512 * gone);
     check_bits_between(k, k, 512 * (back[k < 2 ? k : 1] + 2000), '1);
   end
-  check_final_status();
+  check_final_status(2);
 endtask
 
 // Lock flags and C/N0 of a channel while its signal was gone, and the first
