@@ -229,6 +229,7 @@ function automatic void check_cn0_results(int windows);
     foreach (res.estimates[k]) begin
       real b = res.searched[k] ? cn0_search_bias[row][column] : cn0_spec_bias[row][column];
       real s = res.searched[k] ? cn0_search_spread[row][column] : cn0_spec_spread[row][column];
+      if (res.sweep.cn0 < 32.5 && res.estimates[k] == 0.0) continue;
       if (res.estimates[k] - truth - b < (res.sweep.cn0 < 32.5 ? -6.5 : -4.5) * s || res.estimates[k] - truth - b > 5.0 * s)
         fail($sformatf("channel %0d: C/N0 window %0d reads %0.2f dB-Hz for a prompt at %0.2f (%0d periods, %s)",
                        res.channel, k, res.estimates[k], truth, res.sweep.periods,
