@@ -17,6 +17,7 @@ function automatic loop_design_t sweep_design(int periods, bit dynamic);
   d = loop_design(periods * 1.0e-3, pll_hz, 0.0, periods <= 2 ? 1.0 : 0.5);
   d.third = dynamic;
   d.cn0_window = Cn0Window;
+  d.cn0_extend = 1'b1;
   return d;
 endfunction
 
@@ -143,7 +144,7 @@ task automatic run_cn0_cases(cn0_case_t cases[$], int windows, int unsigned seed
   // edge search has ended, about half a second after the PLL lock.
   settle = 200;
   foreach (cases[k]) begin
-    longint unsigned window = longint'(cases[k].periods) << window_log2(Cn0Window, cases[k].periods);
+    longint unsigned window = longint'(cases[k].periods) << window_log2(Cn0Window, cases[k].periods, 1'b1);
     commit_offset(k, k, hw_prns[k], cases[k].periods, 0, slots[cases[k].periods * 2 + cases[k].dynamic], target);
     if (window * (windows + 1) > span) span = window * (windows + 1);
     begin
@@ -392,11 +393,6 @@ task automatic test_lock_recovery();
   for (int k = 0; k < 3; k++)
     add_ca_sat(k, hw_prns[k], sweep_dopplers[k], 40.0, 41.3 + 123.9 * k + 20460.0, 0.5 - 0.5 * k, 1'b1);
   hw_bring_up(1'b1);
-  begin
-    loop_design_t d = loop_design(1.0e-3, 15.0, 0.0, 1.0);
-    d.cn0_window = 2;
-    write_profile(ProfileTrack, loop_profile(d));
-  end
   clear_lock_watch();
   read_block_index(done);
   target = done + 6;
@@ -429,7 +425,7 @@ task automatic test_lock_recovery();
     check_bits_between(k, k, 0, 512 * gone);
     check_bits_between(k, k, 512 * (back[k < 2 ? k : 1] + 2000), '1);
   end
-  check_final_status(2);
+  check_final_status();
 endtask
 
 // Lock flags and C/N0 of a channel while its signal was gone, and the first

@@ -27,6 +27,7 @@ typedef struct {
   bit  fll_wide;
   bit  fll_gate;
   int  fll_window;
+  bit  cn0_extend;
 } loop_design_t;
 
 // Largest shift whose mantissa stays below 1024, zero for no gain
@@ -47,9 +48,9 @@ function automatic int window_bias(int v);
 endfunction
 
 // v = w + e of a window of integrations of length periods
-function automatic int window_log2(int w, int periods);
+function automatic int window_log2(int w, int periods, bit extend);
   int e = 0;
-  while (e < 3 && (2 ** (e + 1)) * periods <= 8) e++;
+  while (extend && e < 3 && (2 ** (e + 1)) * periods <= 8) e++;
   return w + e;
 endfunction
 
@@ -58,7 +59,7 @@ function automatic int cn0_floor(loop_design_t d);
   int periods = $rtoi(d.integration * 1.0e3 + 0.5);
   if (periods < 1) periods = 1;
   return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) -
-                     window_bias(window_log2(d.cn0_window, periods)) / 256.0));
+                     window_bias(window_log2(d.cn0_window, periods, d.cn0_extend)) / 256.0));
 endfunction
 
 // The FLL gain field, whose shift must be at least the FLL window (loop
@@ -111,7 +112,7 @@ function automatic profile_words_t loop_profile(loop_design_t d);
   w[2] = {gain_field(c2 * code), gain_field(c1 * code)};
   w[3] = {2'd0, 6'(as), 24'(am)};
   // no tap shift, lock filter shift 4, lock fraction 38/64
-  w[4] = {3'd0, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
+  w[4] = {2'd0, d.cn0_extend, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
           5'(d.bit_period), 3'd0};
   // On noise alone the uncorrected envelope ratio is 1.24 dB (the Rayleigh
   // envelope), and the correction near the noise only lowers it. Code lock
@@ -135,6 +136,7 @@ function automatic loop_design_t loop_design(real integration, real pll_hz, real
   d.fll_wide = 1'b0;
   d.fll_gate = 1'b0;
   d.fll_window = 0;
+  d.cn0_extend = 1'b0;
   return d;
 endfunction
 
@@ -500,8 +502,8 @@ localparam real QuantizationLoss = 0.050;
 // The front-end model's noise, per component, which no top-level test changes
 localparam real FrontEndNoiseSigma = 6.0;
 
-// The status check takes a channel's last C/N0 window
-localparam int StatusWindows = 1;
+// The status check averages this many of a channel's last C/N0 windows
+localparam int StatusWindows = 4;
 
 // Satellites a test has switched off, left out of the other satellites' noise
 bit sat_removed[int];
@@ -527,20 +529,26 @@ function automatic real prompt_cn0_of(int sat, real offset_loss);
          offset_loss;
 endfunction
 
-// Error of the last C/N0 window of a channel against the prompt's C/N0,
-// within the specification's bias bound plus three spreads. A window closes
-// where the reported value changes, and it is an edge-search window when
-// bit sync is on for the channel and not yet reported there. The
-// integration length comes from the spacing of the channel's last dumps.
-// For cn0_window other than 5 the spread is scaled by sqrt(2^(5 - w)).
+// Mean error of the last StatusWindows C/N0 windows of a channel against
+// the prompt's C/N0, within the specification's bias bound plus three
+// times the root of the windows' summed squared spreads over K. A window
+// closes where the reported value changes, and it is an edge-search window
+// (one-period integrations) when the channel integrates more than one
+// period and has not reported bit sync there. The code offset is taken
+// over the integrations of each window. The integration length comes from
+// the spacing of the channel's last dumps. The tables hold windows of
+// 2^(5 + e) updates (cn0_window 5 with cn0_extend set), and the profiles
+// here leave cn0_extend clear, so a spread is scaled by
+// sqrt(2^(5 + e - w)).
 function automatic void check_cn0_status(int c, int sat, int window = Cn0Window);
   int closes[$];
   int mine[$];
-  longint unsigned dump_last = 0, dump_before = 0, span, close_at;
-  real last_value = 0.0, value, loss = 0.0, truth, limit, spread, bias, bound;
+  longint unsigned dump_last = 0, dump_before = 0;
+  real last_value = 0.0, mean = 0.0, loss = 0.0, squares = 0.0, truth, limit, bias, bound;
+  real spreads[$];
+  bit searches[$];
   real length = real'(mgb_fe_code_length(fe_handle, sat));
-  int periods, row, column, n = 0, updates;
-  bit search;
+  int periods, row, column, n = 0, searched = 0;
   foreach (meas_kept[k]) begin
     if (int'(meas_kept[k].header.channel) != c) continue;
     mine.push_back(k);
@@ -559,34 +567,46 @@ function automatic void check_cn0_status(int c, int sat, int window = Cn0Window)
   end
   periods = $rtoi(real'(dump_last - dump_before) / fs_model * 1.0e3 + 0.5);
   row = cn0_row(periods);
-  close_at = meas_kept[mine[closes[closes.size() - 1]]].beat1;
-  value = status_cn0(meas_kept[mine[closes[closes.size() - 1]]]);
-  search = periods > 1 && !status_bit_sync(meas_kept[mine[closes[closes.size() - 1]]]);
-  updates = 2 ** window_log2(window, search ? 1 : periods);
-  span = longint'(real'(updates) * (search ? 1 : periods) * 1.0e-3 * fs_model);
-  foreach (mine[j]) begin
-    mgb_record_t m = meas_kept[mine[j]];
-    truth_t t;
-    real tau;
-    if (m.beat1 > close_at || m.beat1 + span < close_at) continue;
-    t = truth_at(sat, m.beat1);
-    tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
-    tau = tau - length * $floor(tau / length + 0.5);
-    loss += 20.0 * $log10(1.0 - fabs(tau));
-    n++;
+  for (int k = closes.size() - StatusWindows; k < closes.size(); k++) begin
+    mgb_record_t close_record = meas_kept[mine[closes[k]]];
+    bit search = periods > 1 && !status_bit_sync(close_record);
+    int span_periods = search ? 1 : periods;
+    longint unsigned span = longint'(real'(2 ** window) * span_periods * 1.0e-3 * fs_model);
+    mean += status_cn0(close_record);
+    searches.push_back(search);
+    searched += search;
+    foreach (mine[j]) begin
+      mgb_record_t m = meas_kept[mine[j]];
+      truth_t t;
+      real tau;
+      if (m.beat1 > close_record.beat1 || m.beat1 + span < close_record.beat1) continue;
+      t = truth_at(sat, m.beat1);
+      tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
+      tau = tau - length * $floor(tau / length + 0.5);
+      loss += 20.0 * $log10(1.0 - fabs(tau));
+      n++;
+    end
   end
-  truth = prompt_cn0_of(sat, n > 0 ? loss / n : 0.0);
+  mean /= StatusWindows;
+  if (n == 0) begin
+    fail($sformatf("channel %0d: no measurement inside its last C/N0 windows", c));
+    return;
+  end
+  truth = prompt_cn0_of(sat, loss / n);
   column = cn0_column(truth);
-  spread = (search ? cn0_search_spread[row][column] : cn0_spec_spread[row][column]) *
-           $sqrt(2.0 ** (5 - window));
-  bias = value - truth;
+  foreach (searches[k]) begin
+    real spread = (searches[k] ? cn0_search_spread[row][column] : cn0_spec_spread[row][column]) *
+                  $sqrt(2.0 ** (window_log2(5, searches[k] ? 1 : periods, 1'b1) - window));
+    squares += spread * spread;
+  end
+  bias = mean - truth;
   bound = (truth < 32.5 ? 0.6 : 0.3);
-  limit = bound + 3.0 * spread / $sqrt(real'(StatusWindows));
-  $display("CN0_STATUS channel=%0d sat=%0d prompt=%0.2f periods=%0d search=%0d window=%0d windows=%0d mean=%0.2f error=%0.2f bound=%0.2f",
-           c, sat, truth, periods, search, updates, StatusWindows, value, bias, limit);
+  limit = bound + 3.0 * $sqrt(squares) / real'(StatusWindows);
+  $display("CN0_STATUS channel=%0d sat=%0d prompt=%0.2f periods=%0d window=%0d windows=%0d searched=%0d mean=%0.2f error=%0.2f bound=%0.2f",
+           c, sat, truth, periods, 2 ** window, StatusWindows, searched, mean, bias, limit);
   if (fabs(bias) > limit)
-    fail($sformatf("channel %0d: C/N0 %0.2f dB-Hz in its last window, the prompt has %0.2f, error %0.2f dB past %0.2f dB",
-                   c, value, truth, bias, limit));
+    fail($sformatf("channel %0d: mean C/N0 %0.2f dB-Hz over its last %0d windows, the prompt has %0.2f, error %0.2f dB past %0.2f dB",
+                   c, mean, StatusWindows, truth, bias, limit));
 endfunction
 
 // The last measurement of every watched channel reports PLL and code lock,
