@@ -27,6 +27,7 @@ typedef struct {
   bit  fll_wide;
   bit  fll_gate;
   int  fll_window;
+  bit  cn0_extend;
 } loop_design_t;
 
 // Largest shift whose mantissa stays below 1024, zero for no gain
@@ -40,15 +41,25 @@ function automatic bit [15:0] gain_field(real value);
   return {6'd0, 10'd1023};
 endfunction
 
-// The window bias B[w] of the loop engine specification, 1/256 dB
-function automatic int window_bias(int w);
-  int table_b[8] = '{0, 2183, 730, 315, 148, 72, 35, 17};
-  return table_b[w & 7];
+// The window bias B[v] of the loop engine specification, 1/256 dB
+function automatic int window_bias(int v);
+  int table_b[12] = '{0, 2183, 730, 315, 148, 72, 35, 17, 9, 4, 2, 1};
+  return table_b[v < 0 ? 0 : (v > 11 ? 11 : v)];
+endfunction
+
+// v = w + e of a window of integrations of length periods
+function automatic int window_log2(int w, int periods, bit extend);
+  int e = 0;
+  while (extend && e < 3 && (2 ** (e + 1)) * periods <= 8) e++;
+  return w + e;
 endfunction
 
 // C/N0 estimate of a window of noise alone, whole dB-Hz rounded up
 function automatic int cn0_floor(loop_design_t d);
-  return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) - window_bias(d.cn0_window) / 256.0));
+  int periods = $rtoi(d.integration * 1.0e3 + 0.5);
+  if (periods < 1) periods = 1;
+  return $rtoi($ceil(1.24 - 10.0 * $log10(d.integration) -
+                     window_bias(window_log2(d.cn0_window, periods, d.cn0_extend)) / 256.0));
 endfunction
 
 // The FLL gain field, whose shift must be at least the FLL window (loop
@@ -101,7 +112,7 @@ function automatic profile_words_t loop_profile(loop_design_t d);
   w[2] = {gain_field(c2 * code), gain_field(c1 * code)};
   w[3] = {2'd0, 6'(as), 24'(am)};
   // no tap shift, lock filter shift 4, lock fraction 38/64
-  w[4] = {3'd0, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
+  w[4] = {2'd0, d.cn0_extend, 3'(d.fll_window), d.fll_gate, d.fll_wide, 6'd38, 3'd4, 3'(d.cn0_window), 4'(d.sync_threshold),
           5'(d.bit_period), 3'd0};
   // On noise alone the uncorrected envelope ratio is 1.24 dB (the Rayleigh
   // envelope), and the correction near the noise only lowers it. Code lock
@@ -125,6 +136,7 @@ function automatic loop_design_t loop_design(real integration, real pll_hz, real
   d.fll_wide = 1'b0;
   d.fll_gate = 1'b0;
   d.fll_window = 0;
+  d.cn0_extend = 1'b0;
   return d;
 endfunction
 
@@ -456,11 +468,150 @@ task automatic finish_checked();
   take_loop_records();
 endtask
 
-// The last measurement of every watched channel reports PLL and code lock
-// and a C/N0 within 5.5 dB of the signal's: one window of 32 updates lies
-// within four spreads of about 1.2 dB (loop engine specification, "C/N0
-// estimate"), and the correlator loses about 0.5 dB.
-function automatic void check_final_status(real cn0);
+// ---------------------------------------------------------------- C/N0 against the truth
+// The specification bounds the estimate for windows of 32 updates or more
+localparam int Cn0Window = 5;
+
+// Bias and spread of one window with cn0_window = 5, from the loop engine
+// specification's section "C/N0 estimate", by integration (1, 2, 4, 5, 10
+// and 20 periods) and C/N0 (30 to 50 dB-Hz in 5 dB steps), for windows of
+// N-period integrations and for the edge search's one-period windows (row
+// 0 unused there)
+real cn0_spec_bias[6][5] = '{'{-0.18, 0.01, 0.02, -0.01, 0.01}, '{-0.04, 0.01, -0.01, 0.02, 0.02},
+                             '{-0.05, 0.03, 0.02, 0.01, -0.01}, '{-0.02, 0.03, -0.02, -0.01, 0.02},
+                             '{0.01, 0.03, -0.02, -0.01, 0.02}, '{0.01, 0.01, 0.02, 0.00, -0.01}};
+real cn0_spec_spread[6][5] = '{'{1.94, 0.58, 0.44, 0.41, 0.39}, '{1.05, 0.64, 0.59, 0.57, 0.54},
+                               '{1.05, 0.85, 0.82, 0.79, 0.78}, '{1.43, 1.19, 1.12, 1.12, 1.14},
+                               '{1.26, 1.19, 1.12, 1.13, 1.11}, '{1.21, 1.15, 1.12, 1.14, 1.13}};
+real cn0_search_bias[6][5] = '{'{-0.18, 0.01, 0.02, -0.01, 0.01}, '{-0.21, 0.01, -0.00, -0.00, 0.02},
+                               '{-0.14, -0.03, -0.01, -0.02, 0.01}, '{-0.10, 0.03, 0.01, 0.00, 0.01},
+                               '{0.07, 0.04, 0.01, 0.02, 0.02}, '{0.29, 0.13, 0.07, 0.02, 0.03}};
+real cn0_search_spread[6][5] = '{'{1.94, 0.58, 0.44, 0.41, 0.39}, '{2.25, 0.57, 0.43, 0.41, 0.38},
+                                 '{1.79, 0.57, 0.43, 0.40, 0.39}, '{2.04, 0.58, 0.44, 0.40, 0.38},
+                                 '{1.34, 0.57, 0.44, 0.40, 0.39}, '{1.62, 0.56, 0.44, 0.40, 0.38}};
+
+// The C/N0 of the prompt is the signal's less the correlator's losses. The
+// three-level carrier table keeps 2.937 of its rms 3, 0.185 dB, and the 4-bit
+// samples of a 6-level noise keep a gain of 0.988 against an rms of 5.962,
+// 0.050 dB (both by integration over the carrier phase and the Gaussian
+// noise). The other satellites add their power to the noise, and the code
+// offset of the prompt takes 1 - |tau| off the amplitude.
+localparam real CarrierTableLoss = 0.185;
+localparam real QuantizationLoss = 0.050;
+
+// The front-end model's noise, per component, which no top-level test changes
+localparam real FrontEndNoiseSigma = 6.0;
+
+// The status check averages this many of a channel's last C/N0 windows
+localparam int StatusWindows = 4;
+
+// Satellites a test has switched off, left out of the other satellites' noise
+bit sat_removed[int];
+
+function automatic void set_sat_enable(int sat, bit on);
+  void'(mgb_fe_sat_enable(fe_handle, sat, on));
+  sat_removed[sat] = !on;
+endfunction
+
+// C/N0 of a satellite in the front-end model, from its amplitude
+function automatic real front_end_cn0(int sat);
+  real amplitude = mgb_fe_sat_amplitude(fe_handle, sat);
+  return 10.0 * $log10(amplitude * amplitude * fs_model / (2.0 * FrontEndNoiseSigma * FrontEndNoiseSigma));
+endfunction
+
+// The prompt's C/N0 of a satellite, for a given loss from the code offset
+function automatic real prompt_cn0_of(int sat, real offset_loss);
+  real others = 0.0;
+  for (int s = 0; s < 16; s++)
+    if (s != sat && mgb_fe_code_length(fe_handle, s) > 0 && !(sat_removed.exists(s) && sat_removed[s]))
+      others += 10.0 ** (front_end_cn0(s) / 10.0);
+  return front_end_cn0(sat) - CarrierTableLoss - QuantizationLoss - 10.0 * $log10(1.0 + others / fs_model) +
+         offset_loss;
+endfunction
+
+// Mean error of the last StatusWindows C/N0 windows of a channel against
+// the prompt's C/N0, within the specification's bias bound plus three
+// times the root of the windows' summed squared spreads over K. A window
+// closes where the reported value changes, and it is an edge-search window
+// (one-period integrations) when the channel integrates more than one
+// period and has not reported bit sync there. The code offset is taken
+// over the integrations of each window. The integration length comes from
+// the spacing of the channel's last dumps. The tables hold windows of
+// 2^(5 + e) updates (cn0_window 5 with cn0_extend set), and the profiles
+// here leave cn0_extend clear, so a spread is scaled by
+// sqrt(2^(5 + e - w)).
+function automatic void check_cn0_status(int c, int sat, int window = Cn0Window);
+  int closes[$];
+  int mine[$];
+  longint unsigned dump_last = 0, dump_before = 0;
+  real last_value = 0.0, mean = 0.0, loss = 0.0, squares = 0.0, truth, limit, bias, bound;
+  real spreads[$];
+  bit searches[$];
+  real length = real'(mgb_fe_code_length(fe_handle, sat));
+  int periods, row, column, n = 0, searched = 0;
+  foreach (meas_kept[k]) begin
+    if (int'(meas_kept[k].header.channel) != c) continue;
+    mine.push_back(k);
+    if (status_cn0(meas_kept[k]) != last_value) closes.push_back(mine.size() - 1);
+    last_value = status_cn0(meas_kept[k]);
+  end
+  foreach (dumps_kept[k])
+    if (int'(dumps_kept[k].header.channel) == c && dumps_kept[k].header.flags == 0) begin
+      dump_before = dump_last;
+      dump_last = dumps_kept[k].beat1;
+    end
+  if (closes.size() < StatusWindows || dump_before == 0) begin
+    fail($sformatf("channel %0d: %0d C/N0 windows closed, the status check needs %0d", c, closes.size(),
+                   StatusWindows));
+    return;
+  end
+  periods = $rtoi(real'(dump_last - dump_before) / fs_model * 1.0e3 + 0.5);
+  row = cn0_row(periods);
+  for (int k = closes.size() - StatusWindows; k < closes.size(); k++) begin
+    mgb_record_t close_record = meas_kept[mine[closes[k]]];
+    bit search = periods > 1 && !status_bit_sync(close_record);
+    int span_periods = search ? 1 : periods;
+    longint unsigned span = longint'(real'(2 ** window) * span_periods * 1.0e-3 * fs_model);
+    mean += status_cn0(close_record);
+    searches.push_back(search);
+    searched += search;
+    foreach (mine[j]) begin
+      mgb_record_t m = meas_kept[mine[j]];
+      truth_t t;
+      real tau;
+      if (m.beat1 > close_record.beat1 || m.beat1 + span < close_record.beat1) continue;
+      t = truth_at(sat, m.beat1);
+      tau = t.code_phase - (real'(m.beat4[55:32]) + real'(m.beat4[31:0]) / 4294967296.0);
+      tau = tau - length * $floor(tau / length + 0.5);
+      loss += 20.0 * $log10(1.0 - fabs(tau));
+      n++;
+    end
+  end
+  mean /= StatusWindows;
+  if (n == 0) begin
+    fail($sformatf("channel %0d: no measurement inside its last C/N0 windows", c));
+    return;
+  end
+  truth = prompt_cn0_of(sat, loss / n);
+  column = cn0_column(truth);
+  foreach (searches[k]) begin
+    real spread = (searches[k] ? cn0_search_spread[row][column] : cn0_spec_spread[row][column]) *
+                  $sqrt(2.0 ** (window_log2(5, searches[k] ? 1 : periods, 1'b1) - window));
+    squares += spread * spread;
+  end
+  bias = mean - truth;
+  bound = (truth < 32.5 ? 0.6 : 0.3);
+  limit = bound + 3.0 * $sqrt(squares) / real'(StatusWindows);
+  $display("CN0_STATUS channel=%0d sat=%0d prompt=%0.2f periods=%0d window=%0d windows=%0d searched=%0d mean=%0.2f error=%0.2f bound=%0.2f",
+           c, sat, truth, periods, 2 ** window, StatusWindows, searched, mean, bias, limit);
+  if (fabs(bias) > limit)
+    fail($sformatf("channel %0d: mean C/N0 %0.2f dB-Hz over its last %0d windows, the prompt has %0.2f, error %0.2f dB past %0.2f dB",
+                   c, mean, StatusWindows, truth, bias, limit));
+endfunction
+
+// The last measurement of every watched channel reports PLL and code lock,
+// and its C/N0 windows pass the status check
+function automatic void check_final_status(int window = Cn0Window);
   mgb_record_t last[int];
   foreach (meas_kept[k]) last[int'(meas_kept[k].header.channel)] = meas_kept[k];
   for (int c = 0; c < MaxChannels; c++) begin
@@ -471,8 +622,7 @@ function automatic void check_final_status(real cn0);
     end
     expect_true(status_pll_lock(last[c]), $sformatf("channel %0d: PLL lock not reported at the end", c));
     expect_true(status_code_lock(last[c]), $sformatf("channel %0d: code lock not reported at the end", c));
-    if (fabs(status_cn0(last[c]) - cn0) > 5.5)
-      fail($sformatf("channel %0d: C/N0 reported %0.2f dB-Hz, the signal has %0.1f", c, status_cn0(last[c]), cn0));
+    check_cn0_status(c, meas_channel_sat[c], window);
   end
 endfunction
 
@@ -619,7 +769,7 @@ task automatic run_pull_in(real ferr[6], real cerr[6], int profile = ProfilePull
   watchdog_core = 64'd18_000_000;
   run_checked(test_blocks(6400));
   finish_checked();
-  check_final_status(45.0);
+  check_final_status();
   note($sformatf("pull-in: %0d measurements checked, worst phase %0.3f cycles, worst code %0.3f chips",
                  meas_checked, worst_phase, worst_code));
   expect_true(meas_checked > 6 * 100, "too few measurements checked for lock");
@@ -672,7 +822,7 @@ task automatic test_hw_epoch_edge();
   run_checked(test_blocks(1000));
   finish_checked();
   count_edge_dumps(offsets);
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 function automatic void count_edge_dumps(int offsets[4]);
@@ -791,7 +941,7 @@ task automatic test_hw_handover();
                                        rec.beat6));
   end
   expect_true(init_seen > 0, "no measurement of channel 7 right after the handover");
-  check_final_status(46.0);
+  check_final_status();
 endtask
 
 // ---------------------------------------------------------------- hw_fe_overflow
@@ -827,7 +977,7 @@ task automatic test_hw_fe_overflow();
   expect_counter(RegFifoDrops, "FIFO_DROPS", 1'b1);
   expect_true(blocks_lost > 0, "no block lost in the overflows");
   check_invalid_dumps();
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 function automatic void check_invalid_dumps();
@@ -913,7 +1063,7 @@ task automatic test_hw_data_bit();
     check_data_bits(c, c, 1'b0);
     check_edges_on_boundaries(c, c, periods);
   end
-  check_final_status(50.0);
+  check_final_status();
 endtask
 
 // ---------------------------------------------------------------- hw_mode_switch
@@ -1079,7 +1229,7 @@ task automatic test_bit_sync();
   run_checked(test_blocks(4000));
   finish_checked();
   for (int k = 0; k < 3; k++) check_data_bits(k + 10, k, 1'b1);
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 // Walks the measurements of a channel with the boundary of the dump each one
@@ -1162,7 +1312,7 @@ task automatic test_loss_of_lock();
   set_epochs(1'b1, 512 * (target + 4) + 64, 2048);
   lock_from_sample = 512 * (target + 800);
   run_checked(test_blocks(1200));
-  void'(mgb_fe_sat_enable(fe_handle, 0, 0));
+  set_sat_enable(0, 1'b0);
   read_block_index(removed);
   meas_channel_sat[4] = -1;
   run_checked(test_blocks(1600));
@@ -1179,7 +1329,7 @@ task automatic test_loss_of_lock();
   expect_true(!code_after, "code lock still reported 300 ms after the signal was removed");
   expect_true(cn0_after < 35.0, "C/N0 report did not fall after the signal was removed");
   meas_channel_sat[4] = -1;
-  check_final_status(45.0);
+  check_final_status();
 endtask
 
 // ---------------------------------------------------------------- jitter
@@ -1216,7 +1366,7 @@ function automatic void take_jitter_records();
     jitter_phase[c].push_back(2.0 * 3.14159265358979 * e);
     jitter_code[c].push_back(ce);
   end
-  while (seen_dumps.size() > 0) void'(seen_dumps.pop_front());
+  while (seen_dumps.size() > 0) dumps_kept.push_back(seen_dumps.pop_front());
 endfunction
 
 // Pooled variance about each channel's mean, and the relative standard error
@@ -1295,7 +1445,7 @@ task automatic run_jitter(int channels, longint unsigned settle_blocks, longint 
            pll_theory, pll_sigma / pll_theory, pll_error, pll_n);
   $display("JITTER dll_chips=%0.6f theory_chips=%0.6f ratio=%0.3f stat_error=%0.3f samples=%0d", dll_sigma,
            dll_theory, dll_sigma / dll_theory, dll_error, dll_n);
-  check_final_status(cn0);
+  check_final_status();
   expect_true(meas_checked > channels * 100, "too few measurements checked for lock");
   if (full) begin
     expect_true(pll_error < 0.07, $sformatf("PLL jitter estimate has a statistical error of %0.3f", pll_error));
