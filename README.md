@@ -250,7 +250,10 @@ in `doc/test_plan.rst`.
   the model locks four of the five, and the 35 dB-Hz channel never locks:
   its 3 Hz third-order PLL starts with ACC at 0 on a 6 Hz/s ramp, whose
   transient of about 2.6 rad is past the Costas range. That is the sweep's
-  loop design against its ramp, not the engine. Of `make cn0-sweep` only
+  loop design against its ramp, not the engine, and it is not fixed. On
+  the merged designers' branches at the top level (four windows) every
+  channel still exceeds 0.15 cycle for part of the run, the 30 and
+  40 dB-Hz ones until 3 to 4 s. Of `make cn0-sweep` only
   `cn0_sweep_20d` ran to its end at the top level (`cn0_sweep_20` was
   stopped for time), and `make pull-in-sweep` was not run at the top level.
   Over the full grids the figures come from `make loop-model SEED=22` on
