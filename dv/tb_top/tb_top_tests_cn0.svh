@@ -605,9 +605,10 @@ function automatic int pull_bound_ms(pull_case_t sweep);
   return sweep.third ? 2500 : 1000;
 endfunction
 
-// After the switch the loop-init clears the lock flag. The channel must
-// report PLL lock again within the 300 ms after which its phase is checked
-// against the truth, and hold it on every measurement from then on.
+// After the switch the loop-init clears the lock flag, and the lock filter
+// starts again from zero, so the flag can drop while it settles. The
+// channel must report PLL lock again within 300 ms and hold it on every
+// measurement from 300 ms on, where its phase is checked against the truth.
 function automatic void check_pull_case(int c, pull_case_t sweep);
   bit held = 1'b1;
   mgb_record_t last;
@@ -619,10 +620,8 @@ function automatic void check_pull_case(int c, pull_case_t sweep);
     foreach (meas_kept[k]) begin
       mgb_record_t m = meas_kept[k];
       if (int'(m.header.channel) != c || m.beat1 < 512 * pull_switch_block[c]) continue;
-      if (relock_at == '1) begin
-        if (!status_pll_lock(m)) continue;
-        relock_at = m.beat1;
-      end
+      if (relock_at == '1 && status_pll_lock(m)) relock_at = m.beat1;
+      if (m.beat1 < 512 * (pull_switch_block[c] + 1200)) continue;
       held &= status_pll_lock(m);
       last = m;
       have_last = 1'b1;
@@ -638,8 +637,8 @@ function automatic void check_pull_case(int c, pull_case_t sweep);
   if (lock_ms > pull_bound_ms(sweep))
     fail($sformatf("channel %0d: PLL lock after %0.1f ms, the bound is %0d ms (%0.0f Hz, %0.2f chip, order %0d)", c,
                    lock_ms, pull_bound_ms(sweep), sweep.ferr, sweep.cerr, sweep.third ? 3 : 2));
-  expect_true(have_last, $sformatf("channel %0d: no PLL lock after its switch", c));
-  expect_true(relock_at == '1 || relock_at < 512 * (pull_switch_block[c] + 1200),
+  expect_true(have_last, $sformatf("channel %0d: no measurement 300 ms after its switch", c));
+  expect_true(relock_at != '1 && relock_at < 512 * (pull_switch_block[c] + 1200),
               $sformatf("channel %0d: PLL lock reported %0.1f ms after the switch, past 300 ms", c, relock_ms));
   expect_true(held, $sformatf("channel %0d: PLL lock lost on the tracking profile", c));
   expect_true(have_last && status_bit_sync(last), $sformatf("channel %0d: no bit sync on the tracking profile", c));
