@@ -224,10 +224,15 @@ in `doc/test_plan.rst`.
   with this check `hw_epoch_edge`, `bit_sync`, `hw_data_bit`,
   `hw_handover`, `hw_fe_overflow`, `loss_of_lock`, `realign_four`,
   `realign_five`, `jitter_short`, `acq_handover` and `acq_handover_segment`
-  pass, with mean errors from -0.91 to +1.33 dB. `jitter` was run with the check as it was
-  before (a single window within 5.5 dB), and `pull_in`, `pull_in_edge`,
-  `lock_recovery` and `pull_in_sweep_short` were not run under the new
-  check for lack of time. The other satellites' power is counted as white
+  pass, with mean errors from -0.91 to +1.33 dB, and the C/N0 of the four
+  channels of `pull_in_sweep_short` is within -0.15 to +0.22 dB. That run
+  failed a stricter lock check after the switch to tracking (the flag held
+  from its first report), which was wrong because the loop-init restarts
+  the lock filter from zero. The check is back to holding the flag from
+  300 ms after the switch and this form has not been run. `jitter` was
+  run with the status check as it was before (a single window within
+  5.5 dB), and `pull_in`, `pull_in_edge` and `lock_recovery` were not run
+  under the new check for lack of time. The other satellites' power is counted as white
   noise, which may read pessimistic for long integrations.
 - `cn0_short` passes on main now that it takes the specified bias bound
   of 0.5 dB and single-window range (it had 0.3 dB and plus or minus four
