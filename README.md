@@ -150,7 +150,7 @@ Python 3 with NumPy.
 | PLL and DLL jitter on the current loop engine | ratio 1.093 (statistical error 1.6 %) and 1.114 (3.5 %) | within 20 % | `make loop-model SEED=22` (the reference model, which is bit-exact with the engine, with the front-end model) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order) | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
 | The same over the full grid of starts | 30 of 30 cases within the bound, worst 446 ms (second order) and 1,372 ms (third order) | as above | `make loop-model SEED=22` |
-| Pull-in sweep at the top level | not run (see known issues) | as above, then PLL lock again within 300 ms of the switch to tracking and held, bit sync | `make pull-in-sweep` |
+| Pull-in sweep at the top level | `pull_in_sweep_3p` (third order, +0.5 chip) on the designers' merged loop branches: PLL lock in 113 to 959 ms from -250 to +250 Hz; it failed only the lock-flag check after the switch that has since been withdrawn (see known issues); the other five tests not run | as above, then PLL lock again within 300 ms of the switch to tracking and held from 300 ms on, bit sync | `make pull-in-sweep` (`pull_in_sweep_3p`), main with the loop branches merged (dde7a52) |
 | C/N0 sweep at the top level, mean error of K windows against the prompt's C/N0 | `cn0_sweep_20d` (20 ms, Doppler ramp): 40 dB-Hz +0.26 dB over 9 windows; 30, 35, 45 and 50 dB-Hz fail at -5.10, -8.95, -16.87 and -26.89 dB with the carrier lost; the other 11 tests not run | bias bound plus three spreads over sqrt(K) (loop engine document) | `make cn0-sweep` (`cn0_sweep_20d`) on main (fa865ed) |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model | at least 95 | `make acq` (`acq_detect`) |
