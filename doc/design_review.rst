@@ -619,3 +619,118 @@ issues.
      - low
      - Overlap segments by one hypothesis, or carry the edge cells.
      - Open.
+
+Review of the reworked loop engine
+----------------------------------
+
+The loop-engine document after the lock-test, bit-sync and C/N0 rework was
+reviewed by a reviewer who had only the requirements and that document,
+and who worked the cases below with NumPy models of the stated arithmetic
+and floating-point loop simulations. The open findings are listed in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - L1
+     - An overflow every 200 ms on a 1 ms channel (``W = 256``), or one
+       invalid dump every 5 ms. The short path emptied the C/N0 window,
+       so no window completed, and CN0 and code lock kept their last
+       values for as long as it went on.
+     - high
+     - The short path leaves the C/N0 window as it is, as it leaves the
+       FLL window, and only a discontinuity empties it.
+     - Fixed. ``tb_loop`` test ``cn0_windows`` (1 ms at 45 dB-Hz with an
+       invalid dump every 100 dumps: three windows within the bound).
+       The suggested backstop, clearing code lock after a number of
+       invalid dumps, is not built: with every dump invalid the status
+       still keeps its last values.
+   * - L2
+     - ``N = 3`` or 7 with ``Nb = 20`` and data bits: bit sync is off, so
+       every ``N``-period integration counts although it straddles bit
+       edges, and the estimate reads 1.6 to 19 dB low.
+     - medium
+     - Count ``N``-period integrations only where ``N`` divides ``Nb`` and
+       sync is set, or refuse such profiles.
+     - Open.
+   * - L3
+     - ``cn0_window`` lowered in a live profile in mid-window: the window
+       is evaluated with the new length over sums of the old one, and
+       reads far off.
+     - medium
+     - None. Software changes a profile only while no hardware-loop
+       channel uses it (interface document, "Ordering and shared
+       resources"). The evaluation
+       tests ``COUNT >= W``, so the count cannot wrap and one window is
+       affected.
+     - Rejected.
+   * - L4
+     - Third-order PLL, ``N = 20``, Doppler ramp, through an edge
+       search: ACC is scaled by 16 instead of 20, and the peak phase
+       error reaches 0.197 to 0.25 cycle.
+     - medium
+     - Rescale ACC by exactly ``N``, and move VEL by the shift of the
+       integration centre.
+     - Open.
+   * - L5
+     - All 64 channels dump in one block while ``rec_ready_i`` stays low
+       for 6,240 cycles: the commands wait for the record path and miss
+       the next block boundary.
+     - medium
+     - Keep the commands independent of the record path, or bound the
+       backpressure in the interface.
+     - Open.
+   * - L6
+     - The profile for outage detection (1 ms, ``cn0_extend`` clear,
+       ``W = 32``) with the example threshold of 32 dB-Hz: noise alone
+       sets code lock in 7.6% of windows.
+     - medium
+     - State the noise-only floor of such windows and the threshold it
+       needs.
+     - Fixed in the document: 7.5% of noise-only windows reach 32 dB-Hz
+       and at most 36.9 dB-Hz in 20,000 (``make cn0-study
+       CN0_ARGS="--floor --no-extend --trials 20000"``), so such a
+       profile needs 38 dB-Hz or more.
+   * - L7
+     - A handover from the adjacent acquisition bin (250 to 750 Hz off)
+       can end in a Costas false lock at 500 Hz or run away, and the
+       pull-in study covers only 250 Hz.
+     - medium
+     - Bound the handover error on the acquisition side, or widen the
+       pull-in study and detect the false lock.
+     - Open.
+   * - L8
+     - Edge-search windows at ``N = 20`` and tap shift 5 read +0.47 dB at
+       30 dB-Hz in the reviewer's model at a lower input level, and more
+       at lower levels, so the bound needs an input level.
+     - low
+     - State the input level that the tables assume.
+     - Open. The tables assume 3,845 LSB of noise per component of a
+       1 ms integration before the tap shift (``make cn0-study``
+       default).
+   * - L9
+     - An FLL window with ``M N >= Nb``: every pair straddles a bit edge
+       and the summed angle is noise or reversed.
+     - low
+     - Make ``M N < Nb`` a profile rule.
+     - Open.
+   * - L10
+     - The bit fields of state word 2 were one bit wider than the stated
+       widths of ``DS``, ``SS`` and ``COUNT``.
+     - low
+     - Make the bit fields and the widths agree.
+     - Fixed in the state table (35, 50 and 11 bits, as the RTL packs
+       them).
+   * - L11
+     - Four same-cycle uses of a MAC result were not listed in the
+       schedule: the logarithms of ``PN`` and ``PS``, ``LP`` and ``LD``,
+       and the write of word 0.
+     - low
+     - List them.
+     - Fixed in the document's issue-schedule section.

@@ -334,7 +334,8 @@ lock flag or C/N0 estimate. It:
   integrations under `Bit synchronization and data bits`_);
 * stores the period index and advances or resets the bit position as any
   dump does;
-* empties the C/N0 window;
+* leaves the C/N0 window as it is (a window that is full is evaluated at
+  the next full update);
 * marks the current data bit bad;
 * sends a command with ``has_command = 0`` and writes zero into the
   record's loop results.
@@ -415,8 +416,9 @@ its length ``L`` is 1 or ``N``, and it is aligned in that sense. Then:
 * a countable update opens a new window when the window is empty or holds
   integrations of the other length;
 * a continuous update that is not countable (an ``N``-period one before
-  sync, or the realigning integration) leaves the window as it is;
-* a dump that is not continuous, and the short path, empty the window.
+  sync, or the realigning integration) leaves the window as it is, and so
+  does the short path;
+* a dump that is not continuous empties the window.
 
 **Window length.** The window holds ``W = 2^v`` updates, with
 ``v = w + e``, ``w`` being the profile's ``cn0_window`` (0 to 7). When the
@@ -436,7 +438,10 @@ So short integrations get enough updates for a bounded estimate at
 within an outage only when a window fits in the outage. A profile that
 must see an outage of 100 ms at 1 ms leaves ``cn0_extend`` clear (windows
 of 32 updates for ``w = 5``) and accepts the wider spread of such windows,
-which the tables below do not cover.
+which the tables below do not cover. With noise alone such windows reach
+32 dB-Hz in 7.5% of cases and at most 36.9 dB-Hz in 20,000 windows
+(``make cn0-study CN0_ARGS="--floor --no-extend --trials 20000"``), so the
+code-lock threshold of such a profile must be 38 dB-Hz or more.
 
 **Window sums.** The window keeps its first envelope ``R`` (24 bits), the
 sum of the deviations ``DEV = MP - R`` of the later updates ``DS`` (35
@@ -744,10 +749,10 @@ Word  Bits      Field
 2     31:0      ``FD``
 2     63:32     ``FP``
 2     87:64     ``R``, first envelope of the C/N0 window
-2     123:88    ``DS``, sum of deviations (signed)
-2     174:124   ``SS``, sum of squared deviations
-2     186:175   ``COUNT``
-2     187       window of one-period integrations
+2     122:88    ``DS``, sum of deviations (signed)
+2     172:123   ``SS``, sum of squared deviations
+2     183:173   ``COUNT``
+2     184       window of one-period integrations
 
 3     79:0      histogram, bin ``j`` in bits ``4j+3:4j``
 3     107:80    ``GI``, lock group I sum (signed)
@@ -955,7 +960,9 @@ operation in the cycle before the one listed, into registers in front of
 the MAC, so that no selection sits before the partial products. An
 operand that a unit delivers in that same cycle (the prompt angle at 21,
 the reciprocal seed at 24, ``Q0`` at 30 and ``D`` at 35) is taken from the
-unit's output. The addend is selected in the listed cycle. Neither moves
+unit's output, and so are the MAC results that go on in their own cycle:
+``PN`` and ``PS`` into the logarithm at 15 and 20, ``KQ`` into ``LP`` and
+``LD`` at 18, and ``BASE'`` into the write of word 0 at 41. The addend is selected in the listed cycle. Neither moves
 any cycle of the table.
 
 The longest chain is the code loop: the early and late magnitudes (cycles

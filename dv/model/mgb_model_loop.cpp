@@ -416,11 +416,14 @@ void Loop::dump(int channel, const LoopItem &item, LoopOutput &out) {
     s.lock_i = 0;
     s.lock_q = 0;
     s.lock_length = 0;
-    s.first_envelope = 0;
-    s.deviation_sum = 0;
-    s.square_sum = 0;
-    s.count = 0;
-    s.single = false;
+    // the C/N0 window survives an invalid dump, as the FLL window does
+    if (!continuous) {
+      s.first_envelope = 0;
+      s.deviation_sum = 0;
+      s.square_sum = 0;
+      s.count = 0;
+      s.single = false;
+    }
     if (bits_on && s.sync) s.bit_bad = true;
   } else {
     trace_.full = true;

@@ -43,9 +43,10 @@ def cordic_magnitude(i, q):
     return x
 
 
-def window_shift(window, length):
-    """log2 of the window in updates: the profile's, plus the largest e of 3 or less with 2^e L <= 8."""
-    extension = 3
+def window_shift(window, length, extend=True):
+    """log2 of the window in updates: the profile's, plus with cn0_extend the largest e of 3 or less
+    with 2^e L <= 8."""
+    extension = 3 if extend else 0
     while extension > 0 and length << extension > 8:
         extension -= 1
     return window + extension
@@ -101,11 +102,12 @@ def main():
                         help="noise per component of a 1 ms integration before the tap shift")
     parser.add_argument("--phase", type=float, default=0.0, help="residual phase, rms degrees")
     parser.add_argument("--amplitude", type=float, default=0.0, help="amplitude wander, rms fraction")
+    parser.add_argument("--no-extend", action="store_true", help="windows of 2^cn0_window updates")
     parser.add_argument("--search", action="store_true",
                         help="windows of one-period integrations at each length's tap shift")
     parser.add_argument("--floor", action="store_true",
                         help="add a column of noise alone, as the estimate's mean and spread in dB-Hz,"
-                        " and the share of its windows at 30 and 32 dB-Hz or more")
+                        " the share of its windows at 30 and 32 dB-Hz or more and its highest window")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
@@ -118,11 +120,11 @@ def main():
           f"{'one-period integrations of the edge search' if args.search else 'full integrations'}")
     print("bias and spread (mean and standard deviation of the error) in dB")
     cn0s = [-100.0, 30.0, 35.0, 40.0, 45.0, 50.0] if args.floor else [30.0, 35.0, 40.0, 45.0, 50.0]
-    print("N (ms) updates tap " + "".join(f"  {c:>4.0f} dB-Hz    " if c > 0 else "  noise alone (>=30, >=32)   "
+    print("N (ms) updates tap " + "".join(f"  {c:>4.0f} dB-Hz    " if c > 0 else "  noise alone (>=30, >=32, max)   "
                                           for c in cn0s))
     for periods in LENGTHS:
         length = 1 if args.search else periods
-        shift = window_shift(args.window, length)
+        shift = window_shift(args.window, length, not args.no_extend)
         taps = tap_shift(periods)
         t_offset = int(np.floor(-10.0 * np.log10(1.0e-3 * periods) * 256.0 + 0.5)) + LENGTH_OFFSET[periods - 1]
         if not args.search:
@@ -141,7 +143,7 @@ def main():
                 low[weak] = min(low[weak], float(np.min(read) / error.std()))
                 high[weak] = max(high[weak], float(np.max(read) / error.std()))
             if cn0 < 0:
-                row += f"({np.mean(estimate >= 30.0):5.3f} {np.mean(estimate >= 32.0):5.3f})   "
+                row += f"({np.mean(estimate >= 30.0):5.3f} {np.mean(estimate >= 32.0):5.3f} {estimate.max():4.1f})   "
         print(row, flush=True)
     print(f"with a signal: {zeros} windows at 0; the others lie from {low[True]:+.2f} to {high[True]:+.2f} spreads "
           f"about their bias at 30 dB-Hz, from {low[False]:+.2f} to {high[False]:+.2f} from 35 dB-Hz up")

@@ -770,11 +770,13 @@
       cn0_window_run(56, 20, 5, 8, 50.0, 8, -0.01, 1.13, 0.03, 0.38, 1'b0, 1'b1);
       cn0_window_run(57, 1, 0, 8, 30.0, 5, -0.18, 1.94, -0.18, 1.94, 1'b0, 1'b0);
       cn0_window_run(58, 4, 2, 15, 45.0, 3, 0.01, 0.79, -0.02, 0.40, 1'b1, 1'b0);
+      // an invalid dump every 100 ms leaves the window to fill
+      cn0_window_run(59, 1, 0, 8, 45.0, 3, -0.01, 0.41, -0.01, 0.41, 1'b0, 1'b0, 100);
     endtask
 
     task automatic cn0_window_run(int c, int n, int tap_shift, int threshold, real cn0, int windows,
                                   real bias, real spread, real search_bias, real search_spread,
-                                  bit search_first, bit check_spread);
+                                  bit search_first, bit check_spread, int invalid_every = 0);
       loop_setting_t g;
       int channels[$];
       logic [63:0] status;
@@ -806,7 +808,14 @@
       sum = 0.0;
       square = 0.0;
       for (int k = 0; k < 4000 && full < windows; k++) begin
-        closed_period_step(c);
+        if (invalid_every > 0 && k % invalid_every == invalid_every - 1) begin
+          int count;
+          count = command_count[c];
+          push(dump_item(c, 8'h01, plant_period_taps(c)));
+          while (command_count[c] == count) @(posedge clk);
+        end else begin
+          closed_period_step(c);
+        end
         push(meas_item(c));
         drain();
         status = last_status[c];

@@ -255,15 +255,15 @@ module mgb_loop_power
   // New state word
   always_comb begin
     power_o = power_i;
-    // A discontinuity empties the window, and other updates that do not count leave it as it
-    // was unless it has just been evaluated
-    if (short_i || !continuous_i || (!countable_q && full_q)) begin
+    // A discontinuity empties the window. The short path and other updates that do not count
+    // leave it as it was, unless a full update has just evaluated it.
+    if (!continuous_i || (!short_i && !countable_q && full_q)) begin
       power_o.first_envelope = '0;
       power_o.deviation_sum = '0;
       power_o.square_sum = '0;
       power_o.count = '0;
       power_o.single = 1'b0;
-    end else if (countable_q) begin
+    end else if (!short_i && countable_q) begin
       power_o.first_envelope = first_envelope_q;
       power_o.deviation_sum = deviation_sum_q;
       power_o.square_sum = square_sum_q;
