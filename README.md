@@ -270,7 +270,10 @@ in `doc/test_plan.rst`.
 - Synthesis slack before placement is thin: 253 endpoints under 300 ps,
   206 of them the acquisition sums-RAM read into its adder (+191 ps), the
   rest mostly the loop engine's bit-sync count (+42 ps) and MAC operands,
-  on the design before its latest changes (see above).
+  on the design before its latest changes (see above). The loop engine's
+  realignment count and its divisor test now take two cycles each, and
+  the bit sum's adder sits a step ahead of the sync decision, with
+  unchanged results; `make synth` has not been rerun since.
 - `make netlist-sim` is a directed reset and register test in Icarus on
   the netlist of `make synth` (before the product's join stage). It passes,
   with every control output known after reset, but no top-level test has
