@@ -711,9 +711,10 @@ README's known issues.
        at lower levels, so the bound needs an input level.
      - low
      - State the input level that the tables assume.
-     - Open. The tables assume 3,845 LSB of noise per component of a
-       1 ms integration before the tap shift (``make cn0-study``
-       default).
+     - Fixed in the document: the bound names 3,845 LSB of noise per
+       component of a 1 ms integration before the tap shift, the level
+       of ``make cn0-study``, and says which windows read higher below
+       it.
    * - L9
      - An FLL window with ``M N >= Nb``: every pair straddles a bit edge
        and the summed angle is noise or reversed.

@@ -554,10 +554,14 @@ correlator's losses: the three-level carrier table, the sample
 quantization and the code offset of the prompt), the mean of ``K``
 windows is within 0.3 dB (0.6 dB at 30 dB-Hz) plus three times the
 spread of the tables over ``sqrt(K)``, for every entry of both tables,
-``cn0_window = 5`` and ``cn0_extend`` set. A single window lies within its bias in the table less
-4.5 times its spread and plus five times it from 35 dB-Hz up, and less 6.5
-times and plus five times at 30 dB-Hz, where about 0.2% of the windows of
-one-period integrations read 0 as well. The first estimate of a channel
+``cn0_window = 5`` and ``cn0_extend`` set, with 3,845 LSB of noise per
+component of a 1 ms integration before the tap shift, the level of the
+study. At lower levels the truncation of the CORDIC weighs more on the
+one-period windows of the edge search at tap shift 5, which then read
+higher than their table. A single window lies within its bias in the
+table less 4.5 times its spread and plus five times it from 35 dB-Hz up,
+and less 6.5 times and plus five times at 30 dB-Hz, where about 0.2% of
+the windows of one-period integrations read 0 as well. The first estimate of a channel
 with ``N > 1`` comes from its edge-search window, if the search lasts for
 one window (256 ms for ``w = 5``), and otherwise one ``N``-period window
 after sync.

@@ -218,9 +218,8 @@ in `doc/test_plan.rst`.
   count in the C/N0 window when `N` does not divide the bit period (L2),
   ACC is rescaled by a power of two rather than by `N` (L4), commands
   wait behind a stalled record path (L5), handovers from the adjacent
-  acquisition bin can false-lock (L7), the C/N0 tables name no input
-  level beyond the study's (L8), and `M N >= Nb` is not refused for the
-  FLL window (L9). After L1 the C/N0 window survives invalid dumps, but
+  acquisition bin can false-lock (L7), and `M N >= Nb` is not refused
+  for the FLL window (L9). After L1 the C/N0 window survives invalid dumps, but
   with every dump invalid the status still keeps its last values.
 - `cn0_short` fails, kept in the suite and listed in
   `dv/tb_top/known_failures.txt`. It writes profiles without
