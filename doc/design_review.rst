@@ -565,7 +565,5 @@ row says it is fixed.
      - Overlap segments by one hypothesis, or carry the edge cells.
        Closed by P15: cells take no neighbour, so a hypothesis at a
        segment boundary is ranked like any other.
-     - Fixed in the design and the model (``python3
-       dv/acq/acq_study.py --quick``, segment geometry). Its top-level
-       tests ``acq_segment`` and ``acq_handover_segment`` have not run on
-       cell values yet.
+     - Fixed. ``acq_segment`` and ``acq_handover_segment`` (``make
+       test``) pass on cell values, bit-exact against the NumPy model.
