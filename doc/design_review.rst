@@ -536,9 +536,8 @@ row says it is fixed.
        stage is removed and peaks are cell values again.
      - Fixed. ``make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000
        ACQ_VARIANTS=cell,lag_half,previous_bin`` (acquisition document,
-       peak statistic), the cell alone 96.65 %. ``make acq`` and the
-       top-level acquisition tests have not run on cell values yet
-       (README known issues).
+       peak statistic), the cell alone 96.65 %. ``make acq`` has not
+       completed on cell values (README known issues).
    * - P16
      - The fixed-point trials gain 14 and lose 7 against the cell alone
        (p = 0.19), so the gain that justifies two line banks and a new

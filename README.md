@@ -224,22 +224,29 @@ in `doc/test_plan.rst`.
 - The status check at the end of the hardware-loop tests allows a C/N0
   error of 5.5 dB (it was 3 dB), the single-window bound of a window of
   32 updates. That loosens every test that uses it.
-- `make acq` has not been run on the design with cell values, and neither
-  have the top-level acquisition tests of `make test`: the top-level bench
-  could not be built for it in time. The figures of the results table
-  that name `make acq` (the search time, the 100 trials and the
-  throughput run) come from a run on the ranking stage that the design no
-  longer has, with the loop engine as it was before its changes. The
-  register after the sums-bank read was checked against the previous
-  sums pipeline on random frames (every cell and frame marker equal, one
-  cycle later), and the NumPy model's own checks pass
-  (`python3 dv/acq/acq_study.py --quick`). On the merged design with the
-  ranking stage, `acq_handover` on seeds 1 to 5 found every satellite
-  within one lag and one bin. Seed 4 failed in tracking: channel 11
-  reported 41.38 dB-Hz for a 45 dB-Hz signal, past the test's 3 dB, which
-  is the loop engine's C/N0 estimate after one window. The absent
-  satellite's limit of 6 times the noise floor is now a false-alarm bound
-  on cell values (at most 0.83 % of searches, acquisition document).
+- `make acq` has not been completed on the design with cell values: it
+  was started once, but its 100 detection trials had not finished when
+  the run had to stop, so the figures of the results table that name
+  `make acq` (the search time, the 100 trials and the throughput run)
+  come from a run on a ranking stage that the design no longer has, with
+  the loop engine as it was before its changes. Of the top-level
+  acquisition tests of `make test`, these ran on cell values and pass,
+  every search bit-exact against the NumPy model: `acq_search_small`,
+  `acq_handover_segment`, `acq_phase_edges`, `acq_segment`,
+  `acq_no_signal`, `acq_cycles` (4 codes, 1,356,866 cycles from the last
+  snapshot sample, 2.83 ms), `acq_doppler_edges`, `acq_detect` (2 of 3
+  trials, trial 1 missed as before), `acq_memory_codes`,
+  `acq_segment_rules` and `acq_abort`. The other acquisition tests, including
+  `acq_handover`, have not run on cell values. The register after the
+  sums-bank read was also checked against the previous sums pipeline on
+  random frames (every cell and frame marker equal, one cycle later). On
+  the merged design with the ranking stage, `acq_handover` on seeds 1 to 5
+  found every satellite within one lag and one bin. Seed 4 failed in
+  tracking: channel 11 reported 41.38 dB-Hz for a 45 dB-Hz signal, past
+  the test's 3 dB, which is the loop engine's C/N0 estimate after one
+  window. The absent satellite's limit of 6 times the noise floor is now a
+  false-alarm bound on cell values (at most 0.83 % of searches,
+  acquisition document).
 - A signal-table write in the two cycles just before a segment START
   cannot be produced from the AXI4-Lite port, so `acq_segment_start_race`
   tests writes from five cycles before the START and during the search.
