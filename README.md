@@ -236,8 +236,8 @@ in `doc/test_plan.rst`.
   `acq_no_signal`, `acq_cycles` (4 codes, 1,356,866 cycles from the last
   snapshot sample, 2.83 ms), `acq_doppler_edges`, `acq_detect` (2 of 3
   trials, trial 1 missed as before), `acq_memory_codes`,
-  `acq_segment_rules` and `acq_abort`. The other acquisition tests, including
-  `acq_handover`, have not run on cell values. The register after the
+  `acq_segment_rules` and `acq_abort`. The other acquisition tests,
+  including `acq_handover`, have not run on cell values. The register after the
   sums-bank read was also checked against the previous sums pipeline on
   random frames (every cell and frame marker equal, one cycle later). On
   the merged design with the ranking stage, `acq_handover` on seeds 1 to 5
