@@ -434,7 +434,7 @@ module tb_regs;
   endfunction
 
   // Profile fields of the header and the members the loop engine decodes them into
-  localparam int NumProfileFields = 20;
+  localparam int NumProfileFields = 21;
   localparam string ProfileFields[NumProfileFields] = '{
       "K1",
       "K2",
@@ -453,6 +453,7 @@ module tb_regs;
       "FLL_WIDE",
       "FLL_GATE",
       "FLL_WINDOW",
+      "CN0_EXTEND",
       "T_OFFSET",
       "CN0_THRESHOLD",
       "CN0_HYSTERESIS"
@@ -478,6 +479,7 @@ module tb_regs;
       "FLL_WIDE": return longint'(fields.fll_wide);
       "FLL_GATE": return longint'(fields.fll_gate);
       "FLL_WINDOW": return longint'(fields.fll_window);
+      "CN0_EXTEND": return longint'(fields.cn0_extend);
       "T_OFFSET": return longint'(fields.time_offset);
       "CN0_THRESHOLD": return longint'(fields.cn0_threshold);
       "CN0_HYSTERESIS": return longint'(fields.cn0_hysteresis);
