@@ -284,14 +284,17 @@ pnr:
 	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
 	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
 
+# The flow runs with MAKEFLAGS cleared. Its steps must run one at a time,
+# because a step's SDC is written beside its database and has no rule of its
+# own, so a -j inherited from make pnr fails every unit at the floorplan.
 pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $*: log in $(PNR_DIR)/$*/flow.log"
 	@cd $(PNR_DIR)/$* && { \
-	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  MAKEFLAGS= TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	    UNIT=$* NUM_CORES=$(PNR_CORES) && \
-	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  MAKEFLAGS= TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	    UNIT=$* NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) \
 	    RUN_LOG_NAME_STEM=pnr_timing; } > flow.log 2>&1
