@@ -24,6 +24,10 @@
 #         reports. pnr-<unit> lays out one unit. Outside CI.
 # netlist-sim  Icarus simulation of the netlist from make synth, started
 #         from unknown values, through reset. Outside CI.
+# netlist-test  One tracking run through the top's ports on the netlist from
+#         make synth in Icarus, every record compared with the reference
+#         model. netlist-test-rtl runs the same test on the RTL in
+#         Verilator. Outside CI.
 # acq-model  NumPy model of the acquisition chain: fixed-point loss against
 #         floating point and the detection rate at 40 dB-Hz over ACQ_TRIALS
 #         seeded trials from ACQ_SEED, requantized by ACQ_SHIFT. It takes
@@ -105,7 +109,8 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim acq-model acq-peaks acq-budget \
+.PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim netlist-test netlist-test-rtl \
+  netlist-case acq-model acq-peaks acq-budget \
   acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study clean
 
 all: lint test elab
@@ -316,6 +321,37 @@ netlist-sim:
 	$(VVP) -n $(BUILD_DIR)/netlist/tb_netlist.vvp > $(BUILD_DIR)/netlist/sim.log 2>&1 || true
 	@cat $(BUILD_DIR)/netlist/sim.log
 	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/sim.log
+
+# Samples, register writes and expected records of the top-level netlist
+# test, from the front-end model and the reference model
+NETLIST_CASE = $(BUILD_DIR)/netlist/case
+NETLIST_CASE_SOURCES = dv/netlist/netlist_case.cpp dv/model/mgb_model.cpp \
+  dv/model/mgb_model_loop.cpp dv/plant/mgb_fe_model.cpp
+
+netlist-case:
+	@mkdir -p $(NETLIST_CASE)
+	c++ -O2 -std=c++17 -Idv/model -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
+	  -o $(BUILD_DIR)/netlist/netlist_case $(NETLIST_CASE_SOURCES)
+	$(BUILD_DIR)/netlist/netlist_case $(NETLIST_CASE)
+
+netlist-test-rtl: netlist-case
+	$(VERILATOR) --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	  --x-assign unique --x-initial unique --top-module tb_netlist_top -f rtl/mgb.f \
+	  dv/netlist/tb_netlist_top.sv -CFLAGS -O1 --Mdir $(BUILD_DIR)/netlist/rtl -o Vtb_netlist_top
+	$(BUILD_DIR)/netlist/rtl/Vtb_netlist_top +case=$(NETLIST_CASE) +verilator+rand+reset+2 \
+	  > $(BUILD_DIR)/netlist/test-rtl.log 2>&1 || true
+	@cat $(BUILD_DIR)/netlist/test-rtl.log
+	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/test-rtl.log
+
+netlist-test: netlist-case
+	@test -n "$(FLOW_HOME)" || { echo "netlist-test: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -f $(NETLIST) || { echo "netlist-test: no netlist at $(NETLIST), run make synth first"; exit 1; }
+	$(IVERILOG) -g2012 -o $(BUILD_DIR)/netlist/tb_netlist_top.vvp -s tb_netlist_top \
+	  dv/netlist/tb_netlist_top.sv dv/netlist/fakeram_models.v $(NETLIST_CELLS) $(NETLIST)
+	$(VVP) -n $(BUILD_DIR)/netlist/tb_netlist_top.vvp +case=$(NETLIST_CASE) \
+	  > $(BUILD_DIR)/netlist/test.log 2>&1 || true
+	@cat $(BUILD_DIR)/netlist/test.log
+	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/test.log
 
 ACQ_TRIALS ?= 1000
 ACQ_SHIFT ?= 2
