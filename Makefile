@@ -325,6 +325,7 @@ netlist-sim:
 # Samples, register writes and expected records of the top-level netlist
 # test, from the front-end model and the reference model
 NETLIST_CASE = $(BUILD_DIR)/netlist/case
+NETLIST_BLOCKS ?= 20
 NETLIST_CASE_SOURCES = dv/netlist/netlist_case.cpp dv/model/mgb_model.cpp \
   dv/model/mgb_model_loop.cpp dv/plant/mgb_fe_model.cpp
 
@@ -332,7 +333,7 @@ netlist-case:
 	@mkdir -p $(NETLIST_CASE)
 	c++ -O2 -std=c++17 -Idv/model -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
 	  -o $(BUILD_DIR)/netlist/netlist_case $(NETLIST_CASE_SOURCES)
-	$(BUILD_DIR)/netlist/netlist_case $(NETLIST_CASE)
+	$(BUILD_DIR)/netlist/netlist_case $(NETLIST_CASE) $(NETLIST_BLOCKS)
 
 netlist-test-rtl: netlist-case
 	$(VERILATOR) --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \

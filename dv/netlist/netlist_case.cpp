@@ -36,7 +36,7 @@ namespace {
 // models 2.048 Msps and one C/A period spans four blocks.
 constexpr double kSampleRate = 2.048e6;
 constexpr double kChipRate = 1.023e6;
-constexpr int kBlocks = 20;
+constexpr int kMaxBlocks = 20;
 constexpr int kChannel = 5;
 constexpr int kPrn = 7;
 constexpr uint64_t kCommitBlock = 3;
@@ -75,8 +75,10 @@ FILE *open_file(const std::string &path) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  if (argc != 2) fail("usage: netlist_case OUT_DIR");
+  if (argc != 3) fail("usage: netlist_case OUT_DIR BLOCKS");
   const std::string out = argv[1];
+  const int blocks = std::atoi(argv[2]);
+  if (blocks < 8 || blocks > kMaxBlocks) fail("BLOCKS must be 8 to 20");
 
   // Front end
   const int fe = mgb_fe_create(kSampleRate, 31);
@@ -84,7 +86,7 @@ int main(int argc, char **argv) {
       mgb_fe_sat_signal(fe, 0, 48.0, kChipRate, 211.3, 0.2, 0, 20460) != 0 ||
       mgb_fe_sat_dynamics(fe, 0, 1250.0, 0.0, 0.0, -1) != 0)
     fail("front-end setup refused");
-  const int samples = kBlocks * mgb::kBlockSamples;
+  const int samples = blocks * mgb::kBlockSamples;
   std::vector<uint8_t> packed(samples);
   for (int k = 0; k < samples; ++k) {
     packed[k] = uint8_t(mgb_fe_next(fe));
@@ -166,7 +168,7 @@ int main(int argc, char **argv) {
   // Reference model over the same requests and samples
   model.epoch_schedule(true, kEpochStart, kEpochPeriod);
   if (model.commit(commit) != mgb::kCommitOk) fail("model refused the commit");
-  for (int b = 0; b < kBlocks; ++b) {
+  for (int b = 0; b < blocks; ++b) {
     for (int w = 0; w < mgb::kBlockSamples / 8; ++w) {
       uint64_t word = 0;
       for (int lane = 0; lane < 8; ++lane) {
@@ -192,13 +194,15 @@ int main(int argc, char **argv) {
   for (const Write &write : writes) std::fprintf(file, "%04x%08x\n", write.addr, write.data);
   std::fclose(file);
 
-  // Expected records: the counts of rings 0 to 2, then their beats
+  // Expected records: the number of blocks, the counts of rings 0 to 2,
+  // then their beats
   std::vector<mgb::Record> records[3];
   for (int r = 0; r < 3; ++r) {
     mgb::Record record;
     while (model.pop(r, record)) records[r].push_back(record);
   }
   file = open_file(out + "/expect.hex");
+  std::fprintf(file, "%016llx\n", (unsigned long long)blocks);
   for (int r = 0; r < 3; ++r) std::fprintf(file, "%016llx\n", (unsigned long long)records[r].size());
   for (int r = 0; r < 3; ++r)
     for (const mgb::Record &record : records[r])

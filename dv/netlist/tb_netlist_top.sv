@@ -12,13 +12,13 @@ module tb_netlist_top;
   // The front end runs fast against the core so that a block takes about a
   // thousand core cycles, as in the few-channel top-level tests.
   localparam int FrontEndPeriod = 4166;
-  localparam int Blocks = 20;
-  localparam int Samples = Blocks * 512;
+  localparam int MaxBlocks = 20;
+  localparam int MaxSamples = MaxBlocks * 512;
   localparam int MaxWrites = 64;
   localparam int Rings = 3;
   localparam int RingRecords = 64;
   localparam int RingWords = RingRecords * 8;
-  localparam int ExpectWords = Rings + Rings * RingWords;
+  localparam int ExpectWords = 1 + Rings + Rings * RingWords;
   localparam int TimeoutCycles = 400;
   localparam int WatchdogCycles = 200000;
 
@@ -181,7 +181,9 @@ module tb_netlist_top;
   // Case files
   string case_dir;
   string case_files[3] = '{"samples.hex", "writes.hex", "expect.hex"};
-  logic [7:0] samples[0:Samples-1];
+  logic [7:0] samples[0:MaxSamples-1];
+  int blocks = 0;
+  int sample_count = 0;
   logic [47:0] writes[0:MaxWrites-1];
   logic [63:0] expected[0:ExpectWords-1];
 
@@ -220,12 +222,12 @@ module tb_netlist_top;
   localparam int Padding = 64;
 
   always @(negedge fe_clk) begin
-    if (streaming && sample_index < Samples) begin
+    if (streaming && sample_index < sample_count) begin
       fe_valid <= 1'b1;
       fe_i <= samples[sample_index][7:4];
       fe_q <= samples[sample_index][3:0];
       sample_index <= sample_index + 1;
-    end else if (streaming && sample_index < Samples + Padding) begin
+    end else if (streaming && sample_index < sample_count + Padding) begin
       fe_valid <= 1'b1;
       fe_i <= '0;
       fe_q <= '0;
@@ -386,10 +388,10 @@ module tb_netlist_top;
   // ---------------------------------------------------------------- checks
   task automatic compare_rings();
     logic [31:0] value;
-    int first = Rings;
+    int first = 1 + Rings;
     for (int ring = 0; ring < Rings; ring++) begin
       int count;
-      count = int'(expected[ring]);
+      count = int'(expected[1+ring]);
       read_register(ring_register(ring, RingWriteIndex), value);
       if (value !== 32'(count))
         fail($sformatf("ring %0d WRITE_INDEX %0d, the model wrote %0d records", ring, value, count));
@@ -410,7 +412,7 @@ module tb_netlist_top;
       first += 8 * count;
     end
     $display("records compared: %0d dumps, %0d measurements, %0d events, %0d beats written",
-             expected[0], expected[1], expected[2], beats_written);
+             expected[1], expected[2], expected[3], beats_written);
   endtask
 
   // ---------------------------------------------------------------- test
@@ -437,8 +439,11 @@ module tb_netlist_top;
     $readmemh({case_dir, "/samples.hex"}, samples);
     $readmemh({case_dir, "/writes.hex"}, writes);
     $readmemh({case_dir, "/expect.hex"}, expected);
-    if ($isunknown(samples[Samples-1]) || $isunknown(expected[0]) || $isunknown(writes[0]) ||
-        writes[0] == '0 || writes[0] >= 48'(MaxWrites)) begin
+    blocks = int'(expected[0]);
+    sample_count = 512 * blocks;
+    if ($isunknown(expected[0]) || blocks < 8 || blocks > MaxBlocks ||
+        $isunknown(samples[sample_count-1]) || $isunknown(writes[0]) || writes[0] == '0 ||
+        writes[0] >= 48'(MaxWrites)) begin
       $display("FAIL case files missing or unreadable in %s", case_dir);
       $finish;
     end
@@ -481,7 +486,7 @@ module tb_netlist_top;
     $display("%0d register writes done at core cycle %0d", writes_used, core_cycle);
 
     streaming = 1'b1;
-    wait (sample_index == Samples + Padding);
+    wait (sample_index == sample_count + Padding);
 
     // Every block visited, then every record landed
     tries = 0;
@@ -490,9 +495,9 @@ module tb_netlist_top;
       read_register(RegBlockIndexLo, value);
       read_register(RegBlockIndexHi, high);
       tries++;
-    end while (!(value === 32'(Blocks - 1) && high === 32'd0) && tries < 100);
-    if (!(value === 32'(Blocks - 1) && high === 32'd0))
-      fail($sformatf("BLOCK_INDEX %h_%h, expected %0d", high, value, Blocks - 1));
+    end while (!(value === 32'(blocks - 1) && high === 32'd0) && tries < 100);
+    if (!(value === 32'(blocks - 1) && high === 32'd0))
+      fail($sformatf("BLOCK_INDEX %h_%h, expected %0d", high, value, blocks - 1));
     repeat (2000) @(posedge clk);
     if (bursts_open != 0 || responses_owed != 0) fail("bursts still open at the end");
 
