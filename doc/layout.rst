@@ -25,14 +25,18 @@ Setting                           Value
 ``SYNTH_ARGS``                    ``-noabc``
 ``ADDER_MAP_FILE``                empty
 ``CORNERS``                       ``WC BC`` (setup at WC, hold at BC)
-``CORE_UTILIZATION``              40 %
+``CORE_UTILIZATION``              40 % (12 % ``acq_product``, 15 % ``host``)
 ``MACRO_PLACE_HALO``              2 um by 2 um
 ``GDS_ALLOW_EMPTY``               ``fake.*``
 ================================  ===========================================
 
 Each flow runs in its own build folder (``build/pnr/<unit>``) with
 ``NUM_CORES`` set by ``PNR_CORES``. ``PNR_JOBS`` flows run at a time, and
-``PNR_UNITS`` sets which units run and in what order.
+``PNR_UNITS`` sets which units run and in what order. Each flow's own make
+runs with ``MAKEFLAGS`` cleared, one step at a time, because the flow
+writes a step's SDC beside its database without a rule of its own. A
+``-j`` passed down from ``make pnr`` made every unit stop after its
+floorplan with "No rule to make target ``2_1_floorplan.sdc``".
 
 Constraints
 -----------
@@ -138,6 +142,9 @@ One FFT (``acq_fft``) is itself about 62,000 cells, at the limit of a run.
 A block is laid out with the same SDC, so its ports get the same budgets
 as a unit's. The acquisition product holds the 2,048 x 39 RAM, which is
 167 um tall, so its core utilization is set to 12 % to make room for it.
+The host on its own has 6,451 ports. At 40 % its die is 428 um around,
+where the pin placer needs about 620 um for that many pins on M4 and M5,
+so its core utilization is set to 15 %.
 
 A unit passes when every net is routed, the detailed router reports no DRC
 violation, and the worst setup slack at WC and the worst hold slack at BC
@@ -180,5 +187,40 @@ AXI4-Lite port. On the netlist of ``make synth`` above it passes, with the
 control outputs known on all 200 edges and both register values as the
 register map gives them.
 
-This is a directed test of its own. The top-level testbench reaches into
-the hierarchy of the RTL, so it is not run on the flat netlist.
+Top-level test on the netlist
+-----------------------------
+
+The top-level testbench reaches into the hierarchy of the RTL, so it cannot
+run on the flat netlist. ``make netlist-test`` runs a tracking test of its
+own (``dv/netlist/tb_netlist_top.sv``) that uses only the ports of
+``mgb_top``. A small program (``dv/netlist/netlist_case.cpp``) makes the
+case from the front-end model and the reference model:
+
+* the samples of one GPS C/A satellite (PRN 7, 48 dB-Hz, 1,250 Hz Doppler)
+  at a modeled 2.048 Msps, for ``NETLIST_BLOCKS`` blocks (20 by default),
+* the register writes that load the C/A code into signal entry 0, start
+  measurement epochs every 1,024 samples from sample 3,172, and commit
+  channel 5 at block 3 onto the satellite's code and carrier,
+* the records that the reference model computes for those samples and
+  requests.
+
+The testbench brings the engine up from reset, sets up the dump,
+measurement and event rings in its own AXI4 memory model, replays the
+register writes, then streams the samples with the front-end clock running
+at half the core rate, so that a block takes about a thousand core cycles.
+When the last block has been visited it compares every record in memory
+with the model, beat for beat (the sequence numbers against their count
+from zero), and requires the ring counts, FIFO_DROPS, BLOCKS_LOST,
+SLOT_BUSY, QUEUE_DROPS and the channel error flags to be zero and only
+channel 5 enabled. It also requires every control output to be known on
+every core cycle after reset. The testbench drives the engine's inputs at
+the falling clock edge and reads its outputs shortly after it, so that a
+zero-delay netlist cannot race it.
+
+``make netlist-test-rtl`` runs the same test on the RTL in Verilator, from
+random initial state. With 20 blocks it compares 4 dumps, 7 measurement
+records and 1 event (the commit) and passes in 23,237 core cycles. It
+passes from three random initial states (seeds 1, 5 and 9), and with 12
+and 8 blocks. It fails, as it must, when one sample of block 10 in the case
+is changed and the expected records are not (three taps of the second dump
+differ).

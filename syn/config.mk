@@ -79,5 +79,11 @@ export GDS_ALLOW_EMPTY = fake.*
 ifeq ($(UNIT),acq_product)
   export CORE_UTILIZATION ?= 12
 endif
+# The host on its own has 6,451 ports, which need a die perimeter of about
+# 620 um on M4 and M5. At 40 % its die is 428 um around, so the pins decide
+# its size.
+ifeq ($(UNIT),host)
+  export CORE_UTILIZATION ?= 15
+endif
 export CORE_UTILIZATION ?= 40
 export MACRO_PLACE_HALO = 2 2
