@@ -165,12 +165,38 @@ timebase              7,279  45.3   1,233     +502    +23       0        0     6
 ====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
 
 These figures are from ``make pnr-timebase`` and ``syn/pnr_summary.py``.
-Run times were measured with about 30 other jobs on eight cores. The other
-units and blocks have no layout result yet. The ingest was stopped in
-detailed routing after about two hours, with its violations still being
-repaired, to free memory for the acquisition product. That run was killed
-once in detailed routing (signal 9, most likely the out-of-memory killer)
-and was started again from global routing.
+Run times were measured with about 30 other jobs on eight cores.
+
+The other units and blocks were laid out again on the design of this
+branch (the loop engine with its MAC operand registers, the acquisition
+product with its join stage and the ranking stage) with ``make pnr``, in
+two runs of three units each (``PNR_JOBS=3``, ``PNR_CORES=2``) from 04:30
+and 04:41. They shared the eight cores with the other jobs of the machine
+at a load average of 22 to 30 and with up to 17 GB in use by other builds,
+so every step ran several times slower than alone. None of them had
+finished when these results were written. The table gives the step each
+had reached two hours in, and the worst setup slack of the flow's own
+report after clock tree synthesis or global routing at the slow corner
+(an estimate before detailed routing, not the figure of
+``syn/pnr_timing.tcl``).
+
+===============  ======  ===================================  ============
+Unit             Cells   Step reached                         Setup, flow
+                                                              estimate
+===============  ======  ===================================  ============
+acq_product       8,618  detailed routing                     +500 ps
+codegen_phase     9,994  detailed routing, 1,877 violations   +573 ps
+                         in the 1st repair iteration
+ingest           18,060  detailed routing                     +440 ps
+record           27,215  global routing                       +529 ps
+corr_datapath    29,968  global routing                       +404 ps
+host             33,719  placement (started again at 15 %)    +622 ps
+===============  ======  ===================================  ============
+
+The loop engine (47,217 cells) was not started, because the first three
+units had not finished and memory was taken by other builds. The FFT block
+(``acq_fft``, 62,188 cells) was not run: at about 18 GB it must run alone
+on the machine, which was shared with eight other sessions throughout.
 
 Netlist simulation
 ------------------

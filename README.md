@@ -260,23 +260,27 @@ in `doc/test_plan.rst`.
   ring slot nor a full event queue. Those rules and the progress bound
   rest on the SVA in simulation.
 - `make pnr` has laid out only the timebase and the acquisition product
-  block (before its multiply was split). The ingest run was stopped in
-  detailed routing, and the record writer, host, loop engine, code
-  generator, correlator and acquisition blocks were not run. The code
-  generator, correlator and acquisition engine are over 60,000 cells and a
-  smaller `mgb_cfg_t` does not shrink them enough, so they are laid out as
-  blocks at full size (`doc/layout.rst`), and the FFT block is itself
-  about 62,000 cells. The reduced correlator configuration elaborates and
-  synthesizes but has not been simulated.
+  block (before its multiply was split). The acquisition product, code
+  NCO block, ingest, record writer, correlator datapath block and host
+  were laid out again on the present design but had not finished after two
+  hours on the shared machine (they stood in detailed routing, global
+  routing and placement, with flow estimates of +404 to +622 ps setup
+  slack, `doc/layout.rst`). The loop engine was not started and the FFT
+  block (about 62,000 cells, 18 GB) was not run, because it must run
+  alone. The code generator, correlator and acquisition engine are over
+  60,000 cells and a smaller `mgb_cfg_t` does not shrink them enough, so
+  they are laid out as blocks at full size (`doc/layout.rst`). The
+  reduced correlator configuration elaborates and synthesizes but has not
+  been simulated.
 - Synthesis slack before placement is thin: 253 endpoints under 300 ps,
   206 of them the acquisition sums-RAM read into its adder (+191 ps), the
   rest mostly the loop engine's bit-sync count (+42 ps) and MAC operands,
   on the design before its latest changes (see above).
 - `make netlist-sim` is a directed reset and register test in Icarus on
   the netlist of `make synth` (before the product's join stage). It passes,
-  with every control output known after reset, but no top-level test has
-  run on the netlist, because the top-level bench reaches into the RTL
-  hierarchy.
+  with every control output known after reset. The top-level netlist test
+  (`make netlist-test`) passes on the RTL (`make netlist-test-rtl`) but has
+  not yet run on a netlist.
 - The register header `sw/include/mgb_regs.h` has no defines for the
   profile fields `fll_wide`, `fll_gate` and `fll_window`.
 - `make mutants` has not been run on the merged design outside CI. Benches
