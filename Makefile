@@ -25,7 +25,8 @@
 # netlist-sim  Icarus simulation of the netlist from make synth, started
 #         from unknown values, through reset. Outside CI.
 # netlist-test  One tracking run through the top's ports on the netlist from
-#         make synth in Icarus, every record compared with the reference
+#         make synth (NETLIST) in Verilator, or in Icarus with
+#         NETLIST_SIMULATOR=icarus, every record compared with the reference
 #         model. netlist-test-rtl runs the same test on the RTL in
 #         Verilator. Outside CI.
 # acq-model  NumPy model of the acquisition chain: fixed-point loss against
@@ -344,13 +345,29 @@ netlist-test-rtl: netlist-case
 	@cat $(BUILD_DIR)/netlist/test-rtl.log
 	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/test-rtl.log
 
+# The netlist test runs in Verilator by default, because Icarus is too slow
+# on the full netlist (doc/layout.rst). NETLIST_SIMULATOR=icarus runs it in
+# Icarus with the same files.
+NETLIST_SIMULATOR ?= verilator
+NETLIST_JOBS ?= 4
+
 netlist-test: netlist-case
 	@test -n "$(FLOW_HOME)" || { echo "netlist-test: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
 	@test -f $(NETLIST) || { echo "netlist-test: no netlist at $(NETLIST), run make synth first"; exit 1; }
+ifeq ($(NETLIST_SIMULATOR),icarus)
 	$(IVERILOG) -g2012 -o $(BUILD_DIR)/netlist/tb_netlist_top.vvp -s tb_netlist_top \
 	  dv/netlist/tb_netlist_top.sv dv/netlist/fakeram_models.v $(NETLIST_CELLS) $(NETLIST)
 	$(VVP) -n $(BUILD_DIR)/netlist/tb_netlist_top.vvp +case=$(NETLIST_CASE) \
 	  > $(BUILD_DIR)/netlist/test.log 2>&1 || true
+else
+	$(VERILATOR) --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
+	  --top-module tb_netlist_top --output-split 20000 -CFLAGS -O0 \
+	  dv/netlist/tb_netlist_top.sv dv/netlist/fakeram_models.v $(NETLIST_CELLS) $(NETLIST) \
+	  --Mdir $(BUILD_DIR)/netlist/gates -o Vtb_netlist_top
+	$(BUILD_DIR)/netlist/gates/Vtb_netlist_top +case=$(NETLIST_CASE) +verilator+rand+reset+2 \
+	  > $(BUILD_DIR)/netlist/test.log 2>&1 || true
+endif
 	@cat $(BUILD_DIR)/netlist/test.log
 	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/test.log
 
