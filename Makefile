@@ -25,6 +25,11 @@
 #         reports. pnr-<unit> lays out one unit. Outside CI.
 # netlist-sim  Icarus simulation of the netlist from make synth, started
 #         from unknown values, through reset. Outside CI.
+# netlist-test  One tracking run through the top's ports on the netlist from
+#         make synth (NETLIST) in Verilator, or in Icarus with
+#         NETLIST_SIMULATOR=icarus, every record compared with the reference
+#         model. netlist-test-rtl runs the same test on the RTL in
+#         Verilator. Outside CI.
 # acq-model  NumPy model of the acquisition chain: fixed-point loss against
 #         floating point and the detection rate at 40 dB-Hz over ACQ_TRIALS
 #         seeded trials from ACQ_SEED, requantized by ACQ_SHIFT. It takes
@@ -105,7 +110,8 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 
-.PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim acq-model acq-peaks acq-budget \
+.PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim netlist-test netlist-test-rtl \
+  netlist-case acq-model acq-peaks acq-budget \
   acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study clean
 
 all: lint test elab
@@ -291,14 +297,17 @@ pnr:
 	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
 	python3 syn/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
 
+# The flow runs with MAKEFLAGS cleared. Its steps must run one at a time,
+# because a step's SDC is written beside its database and has no rule of its
+# own, so a -j inherited from make pnr fails every unit at the floorplan.
 pnr-%:
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "pnr $*: log in $(PNR_DIR)/$*/flow.log"
 	@cd $(PNR_DIR)/$* && { \
-	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  MAKEFLAGS= TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	    UNIT=$* NUM_CORES=$(PNR_CORES) && \
-	  TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  MAKEFLAGS= TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	    UNIT=$* NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) \
 	    RUN_LOG_NAME_STEM=pnr_timing; } > flow.log 2>&1
@@ -320,6 +329,54 @@ netlist-sim:
 	$(VVP) -n $(BUILD_DIR)/netlist/tb_netlist.vvp > $(BUILD_DIR)/netlist/sim.log 2>&1 || true
 	@cat $(BUILD_DIR)/netlist/sim.log
 	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/sim.log
+
+# Samples, register writes and expected records of the top-level netlist
+# test, from the front-end model and the reference model
+NETLIST_CASE = $(BUILD_DIR)/netlist/case
+NETLIST_BLOCKS ?= 20
+NETLIST_CASE_SOURCES = dv/netlist/netlist_case.cpp dv/model/mgb_model.cpp \
+  dv/model/mgb_model_loop.cpp dv/plant/mgb_fe_model.cpp
+
+netlist-case:
+	@mkdir -p $(NETLIST_CASE)
+	c++ -O2 -std=c++17 -Idv/model -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd \
+	  -o $(BUILD_DIR)/netlist/netlist_case $(NETLIST_CASE_SOURCES)
+	$(BUILD_DIR)/netlist/netlist_case $(NETLIST_CASE) $(NETLIST_BLOCKS)
+
+netlist-test-rtl: netlist-case
+	$(VERILATOR) --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	  --x-assign unique --x-initial unique --top-module tb_netlist_top -f rtl/mgb.f \
+	  dv/netlist/tb_netlist_top.sv -CFLAGS -O1 --Mdir $(BUILD_DIR)/netlist/rtl -o Vtb_netlist_top
+	$(BUILD_DIR)/netlist/rtl/Vtb_netlist_top +case=$(NETLIST_CASE) +verilator+rand+reset+2 \
+	  > $(BUILD_DIR)/netlist/test-rtl.log 2>&1 || true
+	@cat $(BUILD_DIR)/netlist/test-rtl.log
+	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/test-rtl.log
+
+# The netlist test runs in Verilator by default, because Icarus is too slow
+# on the full netlist (doc/layout.rst). NETLIST_SIMULATOR=icarus runs it in
+# Icarus with the same files.
+NETLIST_SIMULATOR ?= verilator
+NETLIST_JOBS ?= 4
+
+netlist-test: netlist-case
+	@test -n "$(FLOW_HOME)" || { echo "netlist-test: FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -f $(NETLIST) || { echo "netlist-test: no netlist at $(NETLIST), run make synth first"; exit 1; }
+ifeq ($(NETLIST_SIMULATOR),icarus)
+	$(IVERILOG) -g2012 -o $(BUILD_DIR)/netlist/tb_netlist_top.vvp -s tb_netlist_top \
+	  dv/netlist/tb_netlist_top.sv dv/netlist/fakeram_models.v $(NETLIST_CELLS) $(NETLIST)
+	$(VVP) -n $(BUILD_DIR)/netlist/tb_netlist_top.vvp +case=$(NETLIST_CASE) \
+	  > $(BUILD_DIR)/netlist/test.log 2>&1 || true
+else
+	$(VERILATOR) --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
+	  --top-module tb_netlist_top --output-split 20000 -CFLAGS -O0 \
+	  dv/netlist/tb_netlist_top.sv dv/netlist/fakeram_models.v $(NETLIST_CELLS) $(NETLIST) \
+	  --Mdir $(BUILD_DIR)/netlist/gates -o Vtb_netlist_top
+	$(BUILD_DIR)/netlist/gates/Vtb_netlist_top +case=$(NETLIST_CASE) +verilator+rand+reset+2 \
+	  > $(BUILD_DIR)/netlist/test.log 2>&1 || true
+endif
+	@cat $(BUILD_DIR)/netlist/test.log
+	@grep -q '^PASS$$' $(BUILD_DIR)/netlist/test.log
 
 ACQ_TRIALS ?= 1000
 ACQ_SHIFT ?= 2
