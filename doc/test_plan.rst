@@ -617,6 +617,32 @@ progress task at one channel (abc bmc3) already took more than 5 seconds
 a cycle at cycle 27. The bound rests on its SVA in simulation
 (``tb_top``, below).
 
+k-induction does not close it either, as the harness stands. Run by hand
+with ``smtbmc yices`` in ``mode prove``, the base case passes 16 cycles in
+about 10 s, but the induction step fails at lengths 4 and 16 within
+seconds. Each failure starts from a state that no trace from reset
+reaches, such as a block aged 272 cycles while the scheduler is still
+preloading a visit, or the watched block still open at 283 cycles with the
+scheduler idle and no visit in flight. Nothing in the harness ties the age
+counters to the work left. The helper invariants that would do it need a
+time bound for each wait of the scheduler (the channel's previous visit
+and loop command in ``StWait``, visit-end stores during the context reads,
+a free slot and the code generator load in ``StIssue``), for the lifetime
+of a visit slot and for the length of a visit end, and none of them is
+written yet. A first such bound alone, a visit end shorter than 200
+cycles, timed out under abc pdr at 600 s.
+
+The harness also admits visits that the 80-cycle visit budget does not
+allow for. The specification allows one dump item a visit, truncated dumps
+included, but the datapath stand-in returns a free result. A cover run by
+hand (smtbmc bitwuzla, 110 cycles) reached, at cycle 108, a visit end that
+emits a truncated hardware-loop dump, a loop-init item and then a
+hardware-loop dump, 52 cycles after it started. Its commit-applied event
+then waits out the second 48-cycle hold, so this visit end lasts at least
+100 cycles. Whether such visits carry the harness past the block bound was
+not run. A proof of the bound must first add that rule of the datapath to
+the stand-in as an assumption and show it separately.
+
 The ingest properties pause after a front-end restart, until the next core
 reset, because block indices then repeat. The event queue folds a restart
 marker that arrives while the previous marker is still queued into that

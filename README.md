@@ -262,7 +262,14 @@ in `doc/test_plan.rst`.
   unbounded proof (abc pdr) times out at 300 s, runs of 24 minutes at two
   channels and at one channel (bound 208 cycles) did not finish either,
   and a bounded check of two blocks of the bound (at least 420 cycles) is
-  out of the solvers' reach. The bound rests on its SVA in simulation. CI runs
+  out of the solvers' reach. k-induction (smtbmc yices) passes its base
+  case but fails its step at lengths 4 and 16, because no helper invariant
+  yet ties the age counters to the work left. The harness's free datapath
+  result also lets a visit that truncates a hardware-loop integration end
+  with a second hardware-loop dump (a cover reached it at cycle 108), which
+  the specification rules out and the 80-cycle visit budget does not allow
+  for, so a proof must first assume that rule of the datapath. The bound
+  rests on its SVA in simulation. CI runs
   plain `make formal`, so its formal step fails until this proof is found.
   The 21 ingest cycles reach the reuse of a ring slot but not a full event
   queue, which rests on the queue's assertion in simulation. The whole
