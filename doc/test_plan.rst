@@ -640,8 +640,12 @@ emits a truncated hardware-loop dump, a loop-init item and then a
 hardware-loop dump, 52 cycles after it started. Its commit-applied event
 then waits out the second 48-cycle hold, so this visit end lasts at least
 100 cycles. Whether such visits carry the harness past the block bound was
-not run. A proof of the bound must first add that rule of the datapath to
-the stand-in as an assumption and show it separately.
+not run. The datapath itself keeps the rule, as far as its source reads:
+it dumps only at a visit's first code-period boundary and only if the
+channel was accumulating before it, and a visit that applies a commit
+starts with accumulating clear. A proof of the bound must first give the
+stand-in that rule (a result with a dump only for a visit that starts
+accumulating) and show it for the datapath separately.
 
 The ingest properties pause after a front-end restart, until the next core
 reset, because block indices then repeat. The event queue folds a restart
