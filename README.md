@@ -137,9 +137,8 @@ very large function, so a new task needs the line too.
 | Top-level bench | 7.3 min at a load average of about 25 (10 min of CPU time) | 0.6 GB | 2.9 GB | `make build-tb_top` |
 | Top-level bench with coverage | 6.3 min at a load average of about 30 (12 min of CPU time) | 0.8 GB | 3.1 GB | `make build-tb_top COVERAGE=1`, the build that `make coverage` makes |
 
-The 77 top-level tests took 47.9 minutes six at a time (`make run-tb_top
-JOBS=6`) at a load average of about 28, with 65 minutes of CPU time in all
-and 4.5 minutes for the longest test (`lock_recovery`).
+`make test` took 30 minutes at a machine load average of about 28, most
+of it the 79 top-level tests, eight at a time.
 
 Outside CI:
 
@@ -172,11 +171,11 @@ Python 3 with NumPy.
 | The same with software loops, 60 % ready | 22.56 µs | within 50 µs | `make test` (tb_top `record_latency`) |
 | The same while snapshot dumps run back to back | 24.08 µs | within 50 µs | `make test` (tb_top `acq_dump_load`) |
 | The same with AXI ready at 10 % and snapshot dumps running | 28.50 µs in the block where all 64 channels dump and latch, 29.43 µs worst of 6 epochs | within 50 µs | `make test` (tb_top `acq_dump_slow_axi`) |
-| PLL phase jitter, 15 Hz loop, 45 dB-Hz | 0.02399 rad against 0.02195 rad of theory (ratio 1.093, statistical error 1.6 %) | within 20 % | `make jitter`, end to end on the loop engine before its C/N0, realignment and FLL changes |
+| PLL phase jitter, 15 Hz loop, 45 dB-Hz | 0.02399 rad against 0.02195 rad of theory (ratio 1.093, statistical error 1.6 %) | within 20 % | `make jitter`, end to end on the loop engine before its latest lock, bit-sync and C/N0 changes |
 | DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | 0.003194 chip against 0.002870 chip of theory (ratio 1.113, statistical error 3.6 %) | within 20 % | `make jitter`, as above |
-| PLL and DLL jitter on the current loop engine | ratio 1.093 (statistical error 1.6 %) and 1.114 (3.5 %) | within 20 % | `make loop-model SEED=22` (the reference model, which is bit-exact with the engine, with the front-end model) |
-| Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order) | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
-| The same over the full grid of starts | 30 of 30 cases within the bound, worst 446 ms (second order) and 1,372 ms (third order) | as above | `make loop-model SEED=22` |
+| PLL and DLL jitter, short run on the current engine | ratio 0.948 (statistical error 8.2 %) and 0.865 (21 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
+| Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order), lock held after the switch to tracking | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
+| The same over the full grid of starts, with the lock flag and bit sync after the switch to tracking | every case within its bound; the lock flag set again within 87 ms (second order) and 232 ms (third order) of the switch, bit sync 168 to 488 ms after it, over 120 runs of seeds 22, 1, 2 and 3 | lock within 1,000 ms and 2,500 ms, lock again within 250 ms, bit sync within 500 ms (loop engine document) | `make loop-model` |
 | C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 59 of 60 cases within the bound, worst mean error -1.58 dB at 30 dB-Hz (bound 2.28 dB) and +0.80 dB from 35 dB-Hz up (bound 1.37 dB); the other (20 ms, dynamic, 35 dB-Hz) closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt, on the ranking stage that was later removed (not rerun, see the known issues) | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model, on the ranking stage that was later removed (not rerun); the modeled rate with cell values is 96.65 % (standard error 0.28 %) | at least 95 | `make acq` (`acq_detect`), `make acq-peaks` |
@@ -185,7 +184,7 @@ Python 3 with NumPy.
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches, before lines inside functions were measured | 99.6 % (5,474 of 5,496) and 98.1 % (1,975 of 2,013), 23 of 24 cover points hit | 90 % each, every cover point | `make coverage` |
-| Formal proofs | crossing unbounded (183 s), bounded check 2 s, cover 59 s; conservation at 21 cycles (105 s, and 206 s for the `reported` task), cover 31 s; scheduler visits at 44 cycles (667 s), cover 144 s; the per-block progress bound not proved (time-out at 300 s); 855 s in all with two jobs at a machine load of 25 to 34 | every task passes | `make formal` |
+| Formal proofs | crossing unbounded (65 s), bounded check 2 s, cover 36 s; conservation at 21 cycles (69 s, and 119 s for the `reported` task), cover 21 s; scheduler visits at 44 cycles (377 s), cover 76 s; the per-block progress bound not proved (listed open, not run); 388 s in all with two jobs at a machine load of about 28 | every task passes | `make formal FORMAL_OPEN=skip` |
 | Synthesis, full size, slow corner, before placement | 496,004 cells, 108,318 µm², 20 macros | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +42 ps (loop engine bit-sync count), 253 endpoints under 300 ps | 0 or more | `make synth` |
 | Worst setup slack, `fe_clk_i` at 24.414 ns | +15,263 ps | 0 or more | `make synth` |
@@ -227,80 +226,70 @@ in `doc/test_plan.rst`.
   (`make acq-budget`) gives 96.9 % with every loss and 99.0 % without the
   code-phase straddle, Doppler scalloping and data-bit losses, so the
   missing margin lies in the search grid and the data bits.
-- Faults found by the review of the pull-in, C/N0 and ranking changes
-  (design review P1 to P18) are fixed, apart from P10's remaining delay
-  below.
+- `make acq` has not been run to its end on the design with cell values.
+  Its figures in the results table (the 32-code search time, the 100
+  trials and the throughput run) come from a run on the ranking stage that
+  has since been removed, with the loop engine as it was before its
+  changes. On cell values the top-level acquisition tests of `make test`
+  pass, every search bit-exact against the NumPy model, and `acq_cycles`
+  takes 1,356,866 cycles (2.83 ms) for its 4 codes. In `acq_handover`
+  (seed 0) the absent satellite's largest cell is 5.90 times the noise
+  floor, just under the limit of 6 that bounds noise alone to 0.83 % of
+  searches (acquisition document). Noise alone passes 5.9 floors in about
+  1.2 % of searches, so the cross-correlation of the three 45 dB-Hz
+  satellites probably adds to it, and another seed may fail.
+- Open findings of the review of the reworked loop engine (design
+  review L1 to L11). L2: with `N` of 3 or 7 and a 20-period bit, every
+  integration counts toward C/N0 although it straddles bit edges, so the
+  estimate reads 1.6 to 19 dB low. L4: at the edge search's change of
+  integration length ACC is rescaled by 2^s (16 for `N = 20`) rather than
+  by `N`, so a third-order loop on a 20 to 50 Hz/s ramp reaches 0.15 to
+  0.25 cycle through the search, past the lock angle. L5: the interface
+  does not bound how long `rec_ready_i` may stay low, and a stall of a
+  block makes commands miss their block. L7: the pull-in assumes a
+  handover within half a bin (250 Hz), while the acquisition target
+  accepts the neighbouring bin, and from 500 Hz the loop can hold a false
+  lock. L9: an FLL window of `M` pairs with `M N` not below the bit length
+  straddles bit edges in every pair. The backstop of L1 (clearing code
+  lock after a number of invalid dumps) is not built, so a channel whose
+  every dump is invalid keeps its last C/N0 and code lock.
 - The bit-edge search runs the carrier loop on one-period integrations,
-  whose Costas discriminator is weak below about 33 dB-Hz. With
-  `N = 20` the `tb_loop` test `search_lock` reaches sync at 30 dB-Hz
-  only after 1,621 dumps, and keeping the search on one-period
-  integrations through a loss of lock let the loop hang near a quarter
-  cycle at 33 dB-Hz, which is why a search is given up on a loss of lock.
-  A C/N0 window takes integrations of `N` periods only after bit sync, so
-  until then a channel with `N > 1` reports C/N0 only from the search's
-  own one-period windows (256 ms of search for `cn0_window = 5` with
-  `cn0_extend`).
+  whose Costas discriminator is weak below about 33 dB-Hz. With `N = 20`
+  the `tb_loop` test `search_lock` reaches sync at 30 dB-Hz only after
+  1,621 dumps. A C/N0 window takes integrations of `N` periods only after
+  bit sync, so until then a channel with `N > 1` reports C/N0 only from
+  the search's own one-period windows (256 ms of search for
+  `cn0_window = 5` with `cn0_extend`).
 - `cn0_short` fails, kept in the suite and listed in
-  `dv/tb_top/known_failures.txt`. It writes profiles without
-  `cn0_extend`, so its windows hold 32 updates, and checks the old
-  tables. On the reworked estimator the 30 dB-Hz channel with 2 ms
-  integrations reads 0 in 2 of 8 windows (mean error -6.95 dB, bound
-  4.61 dB), and the other four channels are within their bounds: 45 dB-Hz
-  at 4 ms reads -1.34 dB over 10 windows (bound 1.38 dB) and 50 dB-Hz at
-  1 ms +0.38 dB over 39 windows (bound 0.83 dB), where the estimator
-  before the rework read -1.44 and +0.90 dB. The test needs `cn0_extend`
-  and the tables of the loop-engine document. Its 45 dB-Hz satellite
-  sits exactly 4 kHz from the 50 dB-Hz one, where the C/A
-  cross-correlation does not average out: on the model with the same
-  Dopplers (4 ms, 19 windows, seed 22) that channel reads -1.14 dB, and
-  +0.14 dB with the strong satellite moved by 370 Hz. The estimate
-  counts that interference as noise, while the test's truth counts the
-  other satellites as white noise. The top-level sweeps `make cn0-sweep` and
-  `make pull-in-sweep` were not run. On the model
-  (`make loop-model SEED=22`) 59 of 60 C/N0 cases meet the bound, the
-  worst mean error being -1.58 dB at 30 dB-Hz (limit 2.28 dB) and
-  +0.80 dB from 35 dB-Hz up (limit 1.37 dB). The other one, 20 ms with
-  dynamic Doppler at 35 dB-Hz, closes no window because the channel never
-  reaches PLL lock or bit sync: its carrier loop falls behind the 6 Hz/s
-  ramp, by 25 Hz after 6.5 s.
-- A profile's new bit `cn0_extend` lengthens the C/N0 window for short
-  integrations (256 updates at 1 ms for `cn0_window = 5`), and the
-  specification's bound holds with it set. The worked example sets it, so
-  its word 4 reads 0x209A58A0 (0x2F9A58A0 for pull-in). The top-level
-  check of the worked example still expects the old words, and the
-  top-level C/N0 tests still write profiles without the bit and hold the
-  old tables, so both fail until they follow the loop-engine document.
-  The top-level tests were not run on the reworked estimator.
-- `make jitter` ran end to end only on the loop engine before its C/N0,
-  realignment and FLL changes. On the current engine the jitter figures
-  come from the reference model and from the short CI test `jitter_short`
-  (ratios 0.948 and 0.865, statistical errors 8 % and 21 %).
-- The status check at the end of the hardware-loop tests allows a C/N0
-  error of 5.5 dB (it was 3 dB), the single-window bound of a window of
-  32 updates. That loosens every test that uses it.
-- `make acq` has not been completed on the design with cell values: it
-  was started once, but its 100 detection trials had not finished when
-  the run had to stop, so the figures of the results table that name
-  `make acq` (the search time, the 100 trials and the throughput run)
-  come from a run on a ranking stage that the design no longer has, with
-  the loop engine as it was before its changes. Of the top-level
-  acquisition tests of `make test`, these ran on cell values and pass,
-  every search bit-exact against the NumPy model: `acq_search_small`,
-  `acq_handover_segment`, `acq_phase_edges`, `acq_segment`,
-  `acq_no_signal`, `acq_cycles` (4 codes, 1,356,866 cycles from the last
-  snapshot sample, 2.83 ms), `acq_doppler_edges`, `acq_detect` (2 of 3
-  trials, trial 1 missed as before), `acq_memory_codes`,
-  `acq_segment_rules` and `acq_abort`. The other acquisition tests,
-  including `acq_handover`, have not run on cell values. The register after the
-  sums-bank read was also checked against the previous sums pipeline on
-  random frames (every cell and frame marker equal, one cycle later). On
-  the merged design with the ranking stage, `acq_handover` on seeds 1 to 5
-  found every satellite within one lag and one bin. Seed 4 failed in
-  tracking: channel 11 reported 41.38 dB-Hz for a 45 dB-Hz signal, past
-  the test's 3 dB, which is the loop engine's C/N0 estimate after one
-  window. The absent satellite's limit of 6 times the noise floor is now a
-  false-alarm bound on cell values (at most 0.83 % of searches,
-  acquisition document).
+  `dv/tb_top/known_failures.txt`: channel 3 (45 dB-Hz, 4 ms) reads a mean
+  C/N0 error of -1.81 dB over 4 windows against its bound of 1.49 dB. The
+  other four channels are within their bounds. That satellite lies
+  exactly 4 kHz from the 50 dB-Hz one, where the C/A cross-correlation
+  does not average out. The estimate counts it as noise, while the test's
+  truth counts the other satellites as white noise. On the reference model
+  the same case reads -1.14 dB, and +0.14 dB with the strong satellite
+  moved by 370 Hz.
+- The top-level sweeps have run only in part. Of `make cn0-sweep`,
+  `cn0_sweep_20d` (third-order PLL, 20 ms, 6 Hz/s ramp) fails: on the
+  engine before the loop changes four of five channels leave the carrier
+  by 0.16 to 0.25 cycle (mean C/N0 errors of -5.10, -8.95, +0.26, -16.87
+  and -26.89 dB at 30 to 50 dB-Hz), and with the changes every channel
+  still exceeds 0.15 cycle for part of the run and the 35 dB-Hz one never
+  locks. Its 3 Hz third-order PLL starts with ACC at 0 on the ramp, whose
+  transient of about 2.6 rad is past the Costas range, so the sweep's
+  profile needs a change before it says anything of the engine. The other
+  sweep tests and `make pull-in-sweep` were not run at the top level; the
+  full grids come from `make loop-model`, where 59 of 60 C/N0 cases meet
+  the bound (the other, 20 ms with dynamic Doppler at 35 dB-Hz, is the
+  same ramp case) and every pull-in case passes.
+- The status check of the hardware-loop tests takes the mean of a
+  channel's last four C/N0 windows against the front-end model's C/N0 of
+  the prompt, within the loop-engine document's bias plus three spreads
+  over the square root of four. For window lengths that the document's
+  table does not list, the spread is scaled by the square root of the
+  length ratio, which the document does not state. `make jitter` has not
+  been run on the current engine; its figures are from the engine before
+  the latest lock, bit-sync and C/N0 changes.
 - A signal-table write in the two cycles just before a segment START
   cannot be produced from the AXI4-Lite port, so `acq_segment_start_race`
   tests writes from five cycles before the START and during the search.
@@ -308,15 +297,12 @@ in `doc/test_plan.rst`.
   the old count. Those blocks are counted in BLOCKS_LOST but get no
   block-lost event, and when more than two restarts merge only their total
   is known. Only a two-way merge is tested (`fe_reset_merge`).
-- Coverage has not been measured to its end since the exclusion of
-  lines inside early-returning functions was dropped and the tests
-  `acq_capture_restart` and `data_bit_interval` were added, so the
-  coverage row above is that of the earlier design, with those lines
-  excluded. On the coverage build `acq_capture_restart` passes and hits
-  `cp_capture_restart`, and `data_bit_interval` passes and hits
-  `cp_data_bit_inside`. Eight functions of the acquisition engine and the
-  loop discriminator still return from inside an arm, and their arms will
-  count as missed lines until they are rewritten with one exit.
+- Coverage has not been measured to its end on this design, where lines
+  inside functions are counted (every RTL function now has a single
+  exit), so the coverage row of the results table is that of the earlier
+  design with those lines excluded. The new tests `acq_capture_restart`
+  and `data_bit_interval` hit the cover points `cp_capture_restart` and
+  `cp_data_bit_inside` on the coverage build.
 - `make formal` fails on the correlator's `progress` task: the per-block
   progress bound (288 cycles at two channels) has no finished proof. Its
   unbounded proof (abc pdr) times out at 300 s, runs of 24 minutes at two
@@ -326,15 +312,12 @@ in `doc/test_plan.rst`.
   case but fails its step at lengths 4 and 16, because no helper invariant
   yet ties the age counters to the work left. The harness's free datapath
   result also lets a visit that truncates a hardware-loop integration end
-  with a second hardware-loop dump (a cover reached it at cycle 108), which
-  the specification rules out and the 80-cycle visit budget does not allow
-  for, so a proof must first assume that rule of the datapath. The bound
-  rests on its SVA in simulation. CI runs
-  `make formal FORMAL_OPEN=skip`, which prints the task as open.
-  The 21 ingest cycles reach the reuse of a ring slot but not a full event
-  queue, which rests on the queue's assertion in simulation. The whole
-  target took 855 s on two jobs at a machine load of 25 to 34, against the
-  ten minutes aimed at, most of it the correlator's visit check (667 s).
+  with a second hardware-loop dump (a cover reached it at cycle 108),
+  which the specification rules out, so a proof must first assume that
+  rule of the datapath. The bound rests on its SVA in simulation. CI runs
+  `make formal FORMAL_OPEN=skip`, which prints the task as open. The 21
+  ingest cycles reach the reuse of a ring slot but not a full event queue,
+  which rests on the queue's assertion in simulation.
 - `make pnr` has laid out only the timebase and the acquisition product
   block (before its multiply was split). The acquisition product, code
   NCO block, ingest, record writer, correlator datapath block and host
@@ -359,8 +342,6 @@ in `doc/test_plan.rst`.
   with every control output known after reset. The top-level netlist test
   (`make netlist-test`) passes on the RTL (`make netlist-test-rtl`) but has
   not yet run on a netlist.
-- The register header `sw/include/mgb_regs.h` has no defines for the
-  profile fields `fll_wide`, `fll_gate` and `fll_window`.
 - `make mutants` has not been run on the merged design outside CI. Benches
   other than `tb_fft` build with Verilator's `-Wno-fatal`, so a mutant of
   another elaboration check would build there.
