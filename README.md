@@ -56,8 +56,8 @@ snapshot of the same sample stream.
   second- or third-order PLL, carrier-aided first- and second-order DLL,
   PLL and code lock, C/N0 in dB-Hz from the prompt envelope, bit
   synchronization by a bit-edge search on one-period integrations, data
-  bits and realignment of every integration length onto the bit edge, with
-  eight loop profiles. Each dump's NCO command is written 41 cycles after
+  bits and realignment onto the bit edge of every integration length that
+  divides the bit, with eight loop profiles. Each dump's NCO command is written 41 cycles after
   the dump reaches the loop engine.
 - FFT acquisition of up to 32 codes over up to 64 Doppler bins from a
   4 ms snapshot decimated to 2.048 Msps, with 2,048-point forward and
