@@ -193,7 +193,12 @@ corr_datapath    29,968  global routing                       +404 ps
 host             33,719  placement (started again at 15 %)    +622 ps
 ===============  ======  ===================================  ============
 
-The loop engine (47,217 cells) was not started, because the first three
+The record writer, correlator datapath and host were stopped after 2 h 10
+min, before detailed routing, to leave memory for ``make synth`` (the
+three runs in detailed routing used 3.6 to 5.1 GB each). Their finished
+steps are kept in their build folders, so ``make pnr-<unit>`` resumes them
+from global routing and clock tree synthesis. The loop engine (47,217
+cells) was not started, because the first three
 units had not finished and memory was taken by other builds. The FFT block
 (``acq_fft``, 62,188 cells) was not run: at about 18 GB it must run alone
 on the machine, which was shared with eight other sessions throughout.
