@@ -190,7 +190,8 @@ codegen_phase     9,994  detailed routing, 1,877 violations   +573 ps
 ingest           18,060  detailed routing                     +440 ps
 record           27,215  global routing                       +529 ps
 corr_datapath    29,968  global routing                       +404 ps
-host             33,719  placement (started again at 15 %)    +622 ps
+host             33,719  clock tree synthesis (started        +622 ps
+                         again at 15 %)
 ===============  ======  ===================================  ============
 
 The record writer, correlator datapath and host were stopped after 2 h 10
