@@ -176,7 +176,7 @@ at a load average of 22 to 30 and with up to 17 GB in use by other builds,
 so every step ran several times slower than alone. None of them had
 finished when these results were written. The table gives the step each
 had reached two hours in, and the worst setup slack of the flow's own
-report after clock tree synthesis or global routing at the slow corner
+report after placement, clock tree synthesis or global routing at the slow corner
 (an estimate before detailed routing, not the figure of
 ``syn/pnr_timing.tcl``).
 
