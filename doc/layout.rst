@@ -176,8 +176,8 @@ at a load average of 22 to 30 and with up to 17 GB in use by other builds,
 so every step ran several times slower than alone. None of them had
 finished when these results were written. The table gives the step each
 had reached two hours in, and the worst setup slack of the flow's own
-report after placement, clock tree synthesis or global routing at the slow corner
-(an estimate before detailed routing, not the figure of
+report after placement, clock tree synthesis or global routing at the
+slow corner (an estimate before detailed routing, not the figure of
 ``syn/pnr_timing.tcl``).
 
 ===============  ======  ===================================  ============
@@ -187,7 +187,9 @@ Unit             Cells   Step reached                         Setup, flow
 acq_product       8,618  detailed routing                     +500 ps
 codegen_phase     9,994  detailed routing, 1,877 violations   +573 ps
                          in the 1st repair iteration
-ingest           18,060  detailed routing                     +440 ps
+ingest           18,060  detailed routing, stopped at 60 %    +440 ps
+                         of the first pass with 1,657
+                         violations
 record           27,215  global routing                       +529 ps
 corr_datapath    29,968  global routing                       +404 ps
 host             33,719  clock tree synthesis (started        +622 ps
@@ -196,13 +198,15 @@ host             33,719  clock tree synthesis (started        +622 ps
 
 The record writer, correlator datapath and host were stopped after 2 h 10
 min, before detailed routing, to leave memory for ``make synth`` (the
-three runs in detailed routing used 3.6 to 5.1 GB each). Their finished
-steps are kept in their build folders, so ``make pnr-<unit>`` resumes them
-from global routing and clock tree synthesis. The loop engine (47,217
-cells) was not started, because the first three
-units had not finished and memory was taken by other builds. The FFT block
-(``acq_fft``, 62,188 cells) was not run: at about 18 GB it must run alone
-on the machine, which was shared with eight other sessions throughout.
+three runs in detailed routing used 3.6 to 5.1 GB each), and the ingest
+was stopped after 2 h 30 min. None of the four could have finished before
+the machine was needed for other runs. Their finished steps are kept in
+their build folders, so ``make pnr-<unit>`` resumes each from the step it
+stopped in. The loop engine (47,217 cells) was not started, because the
+first three units had not finished and memory was taken by other builds.
+The FFT block (``acq_fft``, 62,188 cells) was not run: at about 18 GB it
+must run alone on the machine, which was shared with eight other sessions
+throughout.
 
 Netlist simulation
 ------------------

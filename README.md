@@ -266,8 +266,8 @@ in `doc/test_plan.rst`.
   hours on the shared machine (they stood in detailed routing, global
   routing and placement, with flow estimates of +404 to +622 ps setup
   slack, `doc/layout.rst`). The record writer, correlator datapath and
-  host were then stopped before detailed routing to leave memory for
-  `make synth`. The loop engine was not started and the FFT
+  host were then stopped before detailed routing, and the ingest in its
+  first detailed-routing pass, to leave memory and cores for other runs. The loop engine was not started and the FFT
   block (about 62,000 cells, 18 GB) was not run, because it must run
   alone. The code generator, correlator and acquisition engine are over
   60,000 cells and a smaller `mgb_cfg_t` does not shrink them enough, so
