@@ -162,10 +162,16 @@ Unit                  Cells  Util   Area um2  Setup   Hold      DRC      Un-   R
                              %                WC ps   BC ps              routed
 ====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
 timebase              7,279  45.3   1,233     +502    +23       0        0     67 min    pass
+codegen_phase         9,994  43.5   1,372     +582    +38       0        0     158 min   pass
 ====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
 
-These figures are from ``make pnr-timebase`` and ``syn/pnr_summary.py``.
-Run times were measured with about 30 other jobs on eight cores.
+These figures are from ``make pnr`` (``make pnr-timebase`` for the
+timebase) and ``syn/pnr_summary.py``. The run time is the sum of the flow's
+step times. Both units were laid out with about 30 other jobs on the eight
+cores, so their run times are several times those of a machine to
+themselves. The code NCO block was laid out on the design of this branch.
+Its worst hold slack at the slow corner is +26 ps and its worst setup
+slack at the fast corner +730 ps.
 
 The other units and blocks were laid out again on the design of this
 branch (the loop engine with its MAC operand registers, the acquisition
@@ -173,9 +179,9 @@ product with its join stage and the ranking stage) with ``make pnr``, in
 two runs of three units each (``PNR_JOBS=3``, ``PNR_CORES=2``) from 04:30
 and 04:41. They shared the eight cores with the other jobs of the machine
 at a load average of 22 to 30 and with up to 17 GB in use by other builds,
-so every step ran several times slower than alone. None of them had
-finished when these results were written. The table gives the step each
-had reached two hours in, and the worst setup slack of the flow's own
+so every step ran several times slower than alone. Apart from the code
+NCO block, none of them had finished when these results were written. The
+table gives the step each had reached two hours in, and the worst setup slack of the flow's own
 report after placement, clock tree synthesis or global routing at the
 slow corner (an estimate before detailed routing, not the figure of
 ``syn/pnr_timing.tcl``).
@@ -185,8 +191,6 @@ Unit             Cells   Step reached                         Setup, flow
                                                               estimate
 ===============  ======  ===================================  ============
 acq_product       8,618  detailed routing                     +500 ps
-codegen_phase     9,994  detailed routing, 1,877 violations   +573 ps
-                         in the 1st repair iteration
 ingest           18,060  detailed routing, stopped at 60 %    +440 ps
                          of the first pass with 1,657
                          violations

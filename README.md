@@ -175,12 +175,15 @@ ranking stage. The coverage figures come from the runs of one
 `make test` with coverage on, read by the report of `make coverage`.
 
 Layout, from `make pnr` (`doc/layout.rst`). Setup is at the slow corner
-and hold at the fast one, at 480 MHz for `clk_i`.
+and hold at the fast one, at 480 MHz for `clk_i`. The runs shared the
+machine with other jobs, so their run times are several times those of a
+machine to themselves.
 
 | Unit or block | Cells | Area | Utilization | Setup | Hold | DRC | Unrouted | Run time |
 |---|---|---|---|---|---|---|---|---|
 | timebase | 7,279 | 1,233 µm² | 45.3 % | +502 ps | +23 ps | 0 | 0 | 67 min |
 | acq_product, before its multiply was split | 8,409 | 4,633 µm² | 12.5 % | +517 ps | +10 ps | 0 | 0 | 53 min |
+| codegen_phase (code NCO block) | 9,994 | 1,372 µm² | 43.5 % | +582 ps | +38 ps | 0 | 0 | 158 min |
 
 Every record of every test is compared bit for bit with the reference
 model, and every acquisition result with the NumPy model. The test plan is
@@ -259,11 +262,11 @@ in `doc/test_plan.rst`.
   `FORMAL_OPEN=skip`. The 20 ingest cycles reach neither the reuse of a
   ring slot nor a full event queue. Those rules and the progress bound
   rest on the SVA in simulation.
-- `make pnr` has laid out only the timebase and the acquisition product
-  block (before its multiply was split). The acquisition product, code
-  NCO block, ingest, record writer, correlator datapath block and host
-  were laid out again on the present design but had not finished after two
-  hours on the shared machine (they stood in detailed routing, global
+- `make pnr` has laid out only the timebase, the code NCO block and the
+  acquisition product block (before its multiply was split). The
+  acquisition product, ingest, record writer, correlator datapath block
+  and host were laid out again on the present design but had not finished
+  after two hours on the shared machine (they stood in detailed routing, global
   routing and placement, with flow estimates of +404 to +622 ps setup
   slack, `doc/layout.rst`). The record writer, correlator datapath and
   host were then stopped before detailed routing, and the ingest in its
