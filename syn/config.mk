@@ -79,6 +79,14 @@ export GDS_ALLOW_EMPTY = fake.*
 ifeq ($(UNIT),acq_product)
   export CORE_UTILIZATION ?= 12
 endif
+# The spectrum RAM's clock pin is reached through the macro's latency
+# buffers and the RAM asks for 50 ps of hold, so its address paths from
+# local flops came out of routing 10 ps short at BC with the hold repair
+# aimed at zero. The repair after clock tree synthesis and global routing
+# aims 30 ps past zero instead to leave room for the routed wires.
+ifeq ($(UNIT),acq_product)
+  export HOLD_SLACK_MARGIN ?= 30
+endif
 # The host on its own has 6,451 ports, which need a die perimeter of about
 # 620 um on M4 and M5. At 40 % its die is 428 um around, so the pins decide
 # its size.
