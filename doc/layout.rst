@@ -163,6 +163,7 @@ Unit                  Cells  Util   Area um2  Setup   Hold      DRC      Un-   R
 ====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
 timebase              7,279  45.3   1,233     +502    +23       0        0     67 min    pass
 codegen_phase         9,994  43.5   1,372     +582    +38       0        0     158 min   pass
+acq_product           8,618  12.5   4,716     +517    -10       0        0     166 min   fail
 ====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
 
 These figures are from ``make pnr`` (``make pnr-timebase`` for the
@@ -173,6 +174,20 @@ themselves. The code NCO block was laid out on the design of this branch.
 Its worst hold slack at the slow corner is +26 ps and its worst setup
 slack at the fast corner +730 ps.
 
+The acquisition product routed clean but missed hold by 9.7 ps at BC
+(6.5 ps at WC) on seven paths, all into the address and input pins of the
+2,048 x 39 spectrum RAM: from the address register (``position_q``)
+through one gate, and from two ``in_i`` ports. The RAM's clock pin is
+reached through a chain of seven latency buffers that balance the macro's
+internal clock delay, so it sees the edge about 25 ps after the launching
+flops, and the RAM asks for 50 ps of hold. The flow's hold repair after
+global routing aims at zero slack, and the routed wires took the last
+10 ps away. This is not a logic path that the RTL can shorten, so the fix
+is in the flow: ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 30 ps
+for this block, so that the repair after clock tree synthesis and global
+routing leaves that much room, and the block is being laid out again from
+clock tree synthesis.
+
 The other units and blocks were laid out again on the design of this
 branch (the loop engine with its MAC operand registers, the acquisition
 product with its join stage and the ranking stage) with ``make pnr``, in
@@ -180,7 +195,7 @@ two runs of three units each (``PNR_JOBS=3``, ``PNR_CORES=2``) from 04:30
 and 04:41. They shared the eight cores with the other jobs of the machine
 at a load average of 22 to 30 and with up to 17 GB in use by other builds,
 so every step ran several times slower than alone. Apart from the code
-NCO block, none of them had finished when these results were written. The
+NCO block and the acquisition product, none of them had finished when these results were written. The
 table gives the step each had reached two hours in, and the worst setup slack of the flow's own
 report after placement, clock tree synthesis or global routing at the
 slow corner (an estimate before detailed routing, not the figure of
@@ -190,7 +205,6 @@ slow corner (an estimate before detailed routing, not the figure of
 Unit             Cells   Step reached                         Setup, flow
                                                               estimate
 ===============  ======  ===================================  ============
-acq_product       8,618  detailed routing                     +500 ps
 ingest           18,060  detailed routing, stopped at 60 %    +440 ps
                          of the first pass with 1,657
                          violations
