@@ -178,8 +178,8 @@ The acquisition product routed clean but missed hold by 9.7 ps at BC
 (6.5 ps at WC) on seven paths, all into the address and input pins of the
 2,048 x 39 spectrum RAM: from the address register (``position_q``)
 through one gate, and from two ``in_i`` ports. The RAM's clock pin is
-reached through a chain of seven latency buffers that balance the macro's
-internal clock delay, so it sees the edge about 25 ps after the launching
+reached through six delay buffers that the clock tree inserts to balance
+the macro's internal clock delay, so it sees the edge about 25 ps after the launching
 flops, and the RAM asks for 50 ps of hold. The flow's hold repair after
 global routing aims at zero slack, and the routed wires took the last
 10 ps away. This is not a logic path that the RTL can shorten, so the fix
