@@ -76,27 +76,70 @@ adds.
 ==========================================  ==========================  ===============
 Figure                                      Result                      Measured by
 ==========================================  ==========================  ===============
-Cells, area, macros                         496,004, 108,318 um2, 20    ``make synth``
-Worst setup slack, ``clk_i``                +42 ps (loop bit sync)      ``make synth``
-Worst setup slack, ``fe_clk_i``             +15,263 ps                  ``make synth``
+Cells, area, macros                         502,494, 109,193 um2, 20    ``make synth``
+Worst setup slack, ``clk_i``                +212 ps (ingest events)     ``make synth``
+Worst setup slack, ``fe_clk_i``             +15,805 ps                  ``make synth``
 Worst slack, crossing bound                 +1,797 ps                   ``make synth``
-Endpoints under 300 ps                      253                         ``make synth``
+Endpoints under 300 ps                      55                          ``make synth``
+Wall time, peak memory                      74 min, 2.7 GB              ``make synth``
 ==========================================  ==========================  ===============
 
-The 253 tight endpoints are in the acquisition engine (215, of which 206
-are the read of the sums RAM into its adder), the loop engine (33, its bit
-synchronizer counters and MAC operands), the ingest (3), the correlator
-(1) and the code generator (1). Synthesis maps the design again on every
-run, so these figures move by some tens of picoseconds from run to run.
+These figures are for the design with the acquisition ranking stage
+removed, the sums-bank read registered ahead of its adder, the bit
+synchronizer's realignment count spread over two cycles, and the reworked
+C/N0 window and PLL lock test. The run shared the machine with other
+jobs. Yosys took 69 of the 74 minutes (ABC mapping 21 minutes of it) and
+used at most 2.7 GB. The worst slack of each unit, and its endpoints under
+300 ps, are:
+
+================  ==========  =====  ================================================
+Unit              Worst       Tight  Worst path
+================  ==========  =====  ================================================
+``u_ingest``      +212 ps     29     ``u_events.abandoned_q[0]`` to ``abandoned_q[1]``
+``u_acq``         +221 ps     8      ``u_replica.multiple_acc_q[1]`` to
+                                     ``multiple_acc_q[36]``
+``u_codegen``     +244 ps     9      ``u_phase.s0_frac_q[1]`` to ``s1_carry_q[31]``
+``u_loop``        +257 ps     4      ``u_datapath.u_mac.s3_term_q[0]`` to
+                                     ``result_o[57]``
+``u_correlator``  +265 ps     5      ``u_datapath.s1_slot_q`` to the carrier NCO's
+                                     stage 2 registers
+``u_timebase``    +395 ps     0
+``u_record``      +538 ps     0
+``u_host``        +590 ps     0
+ports             +1,197 ps   0
+================  ==========  =====  ================================================
+
+The ten worst endpoints are nine bits of the ingest's ``abandoned_q``
+count (+212 to +231 ps) and the acquisition replica's
+``multiple_acc_q[36]`` (+221 ps). The 55 endpoints under 300 ps are:
+
+* ingest: all 29 bits of ``u_events.abandoned_q``, each from
+  ``abandoned_q[0]`` (+212 to +297 ps),
+* acquisition: ``u_replica.multiple_acc_q[34..36]`` (+221 to +293 ps), the
+  forward FFT's pair 4 twiddle ``ic_q[30..31]`` (+250, +268 ps), the inverse
+  FFT's pair 1 twiddle ``qc_q[31]`` (+275 ps), ``u_seq.acc_frac_q[31]``
+  (+269 ps) and ``u_replica.start_remaining_q[23]`` (+283 ps),
+* code generator: the code NCO's ``u_phase`` carry and fraction registers
+  ``s1_carry_q[29..31]``, ``carry[10,11,26,27]``, ``s0_frac_q[31]`` and
+  ``s1_latch_frac_q[31]`` (+244 to +292 ps),
+* loop engine: the MAC's ``result_o[52,56,57,60]`` (+257 to +297 ps),
+* correlator: five carrier NCO stage 2 registers from ``s1_slot_q``, among
+  them ``s2_latch_low_q[31]`` (+265 to +297 ps).
+
+The read of the acquisition sums RAM into its adder (+191 ps, 206
+endpoints) and the loop engine's bit-sync count (+42 ps), the tightest
+endpoints of the previous run, are no longer among them. That run, on the
+design before the loop engine's MAC operand registers, the acquisition
+product's join stage and the ranking stage, had 496,004 cells and 253
+endpoints under 300 ps. Synthesis maps the design again on every run, so
+these figures move by some tens of picoseconds from run to run.
 
 The acquisition product (``mgb_acq_product``) used to feed its 16 x 16
 multiplies straight from the code-spectrum RAM output. The RAM output is
 now registered first, each multiply is made of two 16 x 8 partial products
 (the code value's signed high byte and unsigned low byte), and the partial
 products are joined in a stage of their own before the conjugate sum. The
-pipeline is two cycles longer and its results are unchanged. The figures
-above were measured before the join stage was added, when the join and the
-conjugate sum in one cycle were the product's worst path at +252 ps.
+pipeline is two cycles longer and its results are unchanged.
 
 Unit layout
 -----------
@@ -106,18 +149,18 @@ run is cut short. The table gives each unit's size after synthesis in the
 flow (``make pnr-<unit>``, or the flow's ``synth`` step for the same
 configuration).
 
-===============  =========================  ========  ===============================
+===============  =========================  ========  ====================================
 Unit             Module                     Cells     Laid out as
-===============  =========================  ========  ===============================
+===============  =========================  ========  ====================================
 timebase         ``mgb_timebase``            7,279    whole
 ingest           ``mgb_ingest``             16,555    whole, with its crossing
 record           ``mgb_record``             27,215    whole
 host             ``mgb_host``               33,701    whole
 loop             ``mgb_loop``               47,217    whole
 code generator   ``mgb_codegen``            69,606    block ``codegen_phase``
-correlator       ``mgb_correlator``        115,295    block ``corr_datapath``
-acquisition      ``mgb_acq``               190,331    blocks ``acq_product``, ``acq_fft``
-===============  =========================  ========  ===============================
+correlator       ``mgb_correlator``         115,295   block ``corr_datapath``
+acquisition      ``mgb_acq``                190,331   blocks ``acq_product``, ``acq_fft``
+===============  =========================  ========  ====================================
 
 The code generator, the correlator and the acquisition engine are above
 the 60,000 cells that a layout run can take. Their size is set mostly by
@@ -157,14 +200,14 @@ fails the unit.
 Layout results
 --------------
 
-====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
-Unit                  Cells  Util   Area um2  Setup   Hold      DRC      Un-   Run time  Result
-                             %                WC ps   BC ps              routed
-====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
-timebase              7,279  45.3   1,233     +502    +23       0        0     67 min    pass
-codegen_phase         9,994  43.5   1,372     +582    +38       0        0     158 min   pass
-acq_product           8,618  12.5   4,716     +517    -10       0        0     166 min   fail
-====================  =====  =====  ========  ======  ========  =======  ====  ========  =======
+==============  ======  =====  ========  ======  ======  ===  ========  ========  ======
+Unit            Cells   Util   Area      Setup   Hold    DRC  Unrouted  Run time  Result
+                        %      um2       WC ps   BC ps
+==============  ======  =====  ========  ======  ======  ===  ========  ========  ======
+timebase        7,279   45.3   1,233     +502    +23     0    0         67 min    pass
+codegen_phase   9,994   43.5   1,372     +582    +38     0    0         158 min   pass
+acq_product     8,618   12.5   4,716     +517    -10     0    0         166 min   fail
+==============  ======  =====  ========  ======  ======  ===  ========  ========  ======
 
 These figures are from ``make pnr`` (``make pnr-timebase`` for the
 timebase) and ``syn/pnr_summary.py``. The run time is the sum of the flow's

@@ -159,15 +159,14 @@ Python 3 with NumPy.
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.6 % (5,474 of 5,496) and 98.1 % (1,975 of 2,013), 23 of 24 cover points hit | 90 % each, every cover point | `make coverage` |
 | Formal proofs that finish | crossing (unbounded), conservation at 20 cycles, scheduler visits at 44 cycles, with their covers, in 344 s | | `make formal FORMAL_OPEN=skip` |
-| Synthesis, full size, slow corner, before placement | 496,004 cells, 108,318 µm², 20 macros | | `make synth` |
-| Worst setup slack, `clk_i` at 2.083 ns | +42 ps (loop engine bit-sync count), 253 endpoints under 300 ps | 0 or more | `make synth` |
-| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,263 ps | 0 or more | `make synth` |
+| Synthesis, full size, slow corner, before placement | 502,494 cells, 109,193 µm², 20 macros, 74 min and 2.7 GB | | `make synth` |
+| Worst setup slack, `clk_i` at 2.083 ns | +212 ps (ingest event count), 55 endpoints under 300 ps | 0 or more | `make synth` |
+| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,805 ps | 0 or more | `make synth` |
 
-The synthesis figures are for the design before three of its latest
-changes: the loop engine's MAC operand registers, the acquisition
-product's join stage and the acquisition ranking stage. The landed design
-has not been synthesized whole. A synthesis of the loop engine alone with
-its operand registers gave 416 ps of slack before placement. The
+The synthesis figures are for the design with the ranking stage removed,
+the sums-bank read registered, the bit synchronizer's realignment count
+over two cycles and the reworked C/N0 window, on a machine shared with
+other jobs (`doc/layout.rst` lists every endpoint under 300 ps). The
 acquisition figures of `make acq` come from one run after the ranking
 stage was added, with the loop engine as it was before its changes; its
 throughput run and its long noise-lag run were not repeated on the
@@ -281,10 +280,10 @@ in `doc/test_plan.rst`.
   they are laid out as blocks at full size (`doc/layout.rst`). The
   reduced correlator configuration elaborates and synthesizes but has not
   been simulated.
-- Synthesis slack before placement is thin: 253 endpoints under 300 ps,
-  206 of them the acquisition sums-RAM read into its adder (+191 ps), the
-  rest mostly the loop engine's bit-sync count (+42 ps) and MAC operands,
-  on the design before its latest changes (see above).
+- Synthesis slack before placement is thin in places: 55 endpoints under
+  300 ps, the worst the ingest's abandoned-block count (+212 ps, 29 of
+  them), then the acquisition replica, the code NCO, the loop engine's MAC
+  and the correlator's carrier NCO (+221 to +297 ps).
 - `make netlist-sim` is a directed reset and register test in Icarus on
   the netlist of `make synth` (before the product's join stage). It passes,
   with every control output known after reset. The top-level netlist test
