@@ -207,6 +207,7 @@ Unit            Cells   Util   Area      Setup   Hold    DRC  Unrouted  Run time
 timebase        7,279   45.3   1,233     +502    +23     0    0         67 min    pass
 codegen_phase   9,994   43.5   1,372     +582    +38     0    0         158 min   pass
 acq_product     8,618   12.5   4,716     +517    -10     0    0         166 min   fail
+acq_product     8,618   12.5   4,731     +472    +4      0    0         74 min    pass
 ==============  ======  =====  ========  ======  ======  ===  ========  ========  ======
 
 These figures are from ``make pnr`` (``make pnr-timebase`` for the
@@ -228,8 +229,10 @@ global routing aims at zero slack, and the routed wires took the last
 10 ps away. This is not a logic path that the RTL can shorten, so the fix
 is in the flow: ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 30 ps
 for this block, so that the repair after clock tree synthesis and global
-routing leaves that much room, and the block is being laid out again from
-clock tree synthesis.
+routing leaves that much room. Laid out again from clock tree synthesis
+with it (second ``acq_product`` row, whose run time counts the placement
+steps of the first run), the block passes with +4 ps of hold at BC and
++39 ps at WC, and +472 ps of setup at WC.
 
 The other units and blocks were laid out again on the design of this
 branch (the loop engine with its MAC operand registers, the acquisition

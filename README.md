@@ -183,7 +183,7 @@ machine to themselves.
 | timebase | 7,279 | 1,233 µm² | 45.3 % | +502 ps | +23 ps | 0 | 0 | 67 min |
 | acq_product, before its multiply was split | 8,409 | 4,633 µm² | 12.5 % | +517 ps | +10 ps | 0 | 0 | 53 min |
 | codegen_phase (code NCO block) | 9,994 | 1,372 µm² | 43.5 % | +582 ps | +38 ps | 0 | 0 | 158 min |
-| acq_product, present design, first run | 8,618 | 4,716 µm² | 12.5 % | +517 ps | −10 ps (fails) | 0 | 0 | 166 min |
+| acq_product, present design, with a 30 ps hold repair margin | 8,618 | 4,731 µm² | 12.5 % | +472 ps | +4 ps | 0 | 0 | 74 min |
 
 Every record of every test is compared bit for bit with the reference
 model, and every acquisition result with the NumPy model. The test plan is
@@ -263,10 +263,9 @@ in `doc/test_plan.rst`.
   ring slot nor a full event queue. Those rules and the progress bound
   rest on the SVA in simulation.
 - `make pnr` has laid out only the timebase, the code NCO block and the
-  acquisition product block. On the present design the acquisition
-  product misses hold by 9.7 ps at the fast corner on seven paths into its
-  spectrum RAM, whose clock arrives late through the macro's latency
-  buffers. It is being laid out again with a 30 ps hold repair margin
+  acquisition product block. The acquisition product passes with +4 ps of
+  hold at the fast corner, after a first run missed hold by 9.7 ps on its
+  spectrum RAM inputs and the flow's hold repair was given a 30 ps margin
   (`doc/layout.rst`). The ingest, record writer, correlator datapath
   block and host were laid out again on the present design but had not
   finished after two hours on the shared machine (they stood in detailed routing, global
