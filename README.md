@@ -181,7 +181,6 @@ machine to themselves.
 | Unit or block | Cells | Area | Utilization | Setup | Hold | DRC | Unrouted | Run time |
 |---|---|---|---|---|---|---|---|---|
 | timebase | 7,279 | 1,233 µm² | 45.3 % | +502 ps | +23 ps | 0 | 0 | 67 min |
-| acq_product, before its multiply was split | 8,409 | 4,633 µm² | 12.5 % | +517 ps | +10 ps | 0 | 0 | 53 min |
 | codegen_phase (code NCO block) | 9,994 | 1,372 µm² | 43.5 % | +582 ps | +38 ps | 0 | 0 | 158 min |
 | acq_product, present design, with a 30 ps hold repair margin | 8,618 | 4,731 µm² | 12.5 % | +472 ps | +4 ps | 0 | 0 | 74 min |
 
@@ -284,8 +283,8 @@ in `doc/test_plan.rst`.
   them), then the acquisition replica, the code NCO, the loop engine's MAC
   and the correlator's carrier NCO (+221 to +297 ps).
 - `make netlist-sim` is a directed reset and register test in Icarus on
-  the netlist of `make synth` (before the product's join stage). It passes,
-  with every control output known after reset. The top-level netlist test
+  the netlist of `make synth`. It passes, with every control output known
+  after reset. The top-level netlist test
   (`make netlist-test`) passes on the RTL (`make netlist-test-rtl`) but has
   not yet run on a netlist.
 - The register header `sw/include/mgb_regs.h` has no defines for the
