@@ -321,7 +321,7 @@ zero-delay netlist cannot race it.
 ``make netlist-test-rtl`` runs the same test on the RTL in Verilator, from
 random initial state. With 20 blocks it compares 4 dumps, 7 measurement
 records and 1 event (the commit) and passes in 23,237 core cycles. It
-passes from three random initial states (seeds 1, 5 and 9), and with 12
-and 8 blocks. It fails, as it must, when one sample of block 10 in the case
-is changed and the expected records are not (three taps of the second dump
-differ).
+passes from three random initial states (the default seed, 5 and 9), and
+with 12 and 8 blocks. It fails, as it must, when one sample of block 10 in
+the case is changed and the expected records are not (three taps of the
+second dump differ). The RTL build takes 431 MB at most.
