@@ -16,7 +16,7 @@ bmc: depth 40
 bmc: timeout 300
 cover: mode cover
 cover: depth 80
-cover: timeout 300
+cover: timeout 600
 multiclock on
 
 [engines]

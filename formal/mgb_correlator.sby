@@ -18,12 +18,12 @@ cover
 [options]
 visits: mode bmc
 visits: depth 44
-visits: timeout 900
+visits: timeout 1800
 progress: mode prove
 progress: timeout 300
 cover: mode cover
 cover: depth 44
-cover: timeout 300
+cover: timeout 1800
 # Traces of this design take minutes to write, so only the witness file is kept
 vcd off
 

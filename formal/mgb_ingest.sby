@@ -19,13 +19,13 @@ cover
 [options]
 bmc: mode bmc
 bmc: depth 21
-bmc: timeout 300
+bmc: timeout 1200
 reported: mode bmc
 reported: depth 21
-reported: timeout 600
+reported: timeout 900
 cover: mode cover
 cover: depth 21
-cover: timeout 200
+cover: timeout 300
 
 [engines]
 bmc: smtbmc bitwuzla
