@@ -748,14 +748,14 @@ functions are written with one exit (a result variable and one ``return``
 at the end). Verilator 5.052 counts no line of a function that returns
 from inside an arm, and such a line shows as missed.
 
-The last complete ``make coverage`` gave 99.6 % of lines (5,474 of 5,496)
-and 98.1 % of branches (1,975 of 2,013) with 23 of 24 cover points hit, on
-the design before lines inside functions were measured and before
-``acq_capture_restart`` and ``data_bit_interval`` were added. It has not
-been repeated on the current design. On the coverage build,
-``acq_capture_restart`` passes and hits ``cp_capture_restart``, and
-``data_bit_interval`` passes and hits ``cp_data_bit_inside`` (four of
-five 20-period and two of 19 seven-period integrations hold a transition).
+On the current design ``make coverage`` gives 99.4 % of lines (5,696 of
+5,730) and 97.6 % of branches (2,030 of 2,080) of ``rtl/``, from 87 runs
+of 9 benches, with every one of the 25 cover points hit. By unit, lines
+are 98.4 % or more and branches 94.7 % or more (the host's branches are
+the lowest, 161 of 170). ``acq_capture_restart`` hits
+``cp_capture_restart``, and ``data_bit_interval`` hits
+``cp_data_bit_inside`` (four of five 20-period and two of 19 seven-period
+integrations hold a transition).
 
 Mutants
 -------
