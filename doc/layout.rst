@@ -325,3 +325,16 @@ passes from three random initial states (the default seed, 5 and 9), and
 with 12 and 8 blocks. It fails, as it must, when one sample of block 10 in
 the case is changed and the expected records are not (three taps of the
 second dump differ). The RTL build takes 431 MB at most.
+
+``make netlist-test`` builds the same testbench on the netlist of ``make
+synth``, with the RVT cell models and the fakeram port models, in Verilator
+(``NETLIST_SIMULATOR=icarus`` builds it in Icarus). Icarus is too slow for
+it: on the record writer's netlist alone (27,215 cells) it needed 17 ms of
+CPU per core cycle with the inputs held, so the 23,000 cycles of the test
+on the 502,494-cell netlist would take hours. Verilator runs the cells'
+flops as Icarus does (checked on the DFF cells), but being two-state it
+starts the netlist from random values, so the start from unknown values
+stays with ``make netlist-sim``. The test has not yet run on the netlist.
+Its Verilator build on the netlist above was stopped after 15 minutes of
+elaboration (5.4 GB), before any C++ was written, to free the machine.
+

@@ -286,7 +286,8 @@ in `doc/test_plan.rst`.
   the netlist of `make synth`. It passes, with every control output known
   after reset. The top-level netlist test
   (`make netlist-test`) passes on the RTL (`make netlist-test-rtl`) but has
-  not yet run on a netlist.
+  not yet run on a netlist: Icarus is too slow on the full netlist, and
+  its Verilator build was stopped in elaboration to free the machine.
 - The register header `sw/include/mgb_regs.h` has no defines for the
   profile fields `fll_wide`, `fll_gate` and `fll_window`.
 - `make mutants` has not been run on the merged design outside CI. Benches
