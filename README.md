@@ -338,9 +338,10 @@ in `doc/test_plan.rst`.
   the netlist of `make synth`. It passes, with every control output known
   after reset. The top-level netlist test
   (`make netlist-test`) passes on the RTL (`make netlist-test-rtl`) but has
-  not yet run on a netlist.
-- Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a mutant of
-  another elaboration check would build there.
+  not yet run on a netlist: Icarus is too slow on the full netlist, and
+  its Verilator build was stopped in elaboration to free the machine.
+- Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a
+  mutant of another elaboration check would build there.
 - `.ci/run` has not yet been timed to its end on this design. A run on a
   clean clone while other long jobs shared the machine (load average about
   25) passed `make lint test elab` in 43 minutes, against the ten minutes
