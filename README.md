@@ -147,7 +147,7 @@ Outside CI:
 | `make synth` | synthesis and timing of the full design with the stock OpenROAD flow on ASAP7, with the worst ten paths and every path under 300 ps |
 | `make pnr` | the OpenROAD flow to a routed layout for each unit or block of `PNR_UNITS`, and a summary per unit (`doc/layout.rst`) |
 | `make netlist-sim` | the netlist from `make synth` in Icarus Verilog, started from X |
-| `make netlist-test` | one tracking run through the top's ports on the netlist from `make synth` in Icarus Verilog, every record compared with the reference model (`make netlist-test-rtl` runs it on the RTL in Verilator) |
+| `make netlist-test` | one tracking run through the top's ports on the netlist from `make synth` in Verilator (Icarus with `NETLIST_SIMULATOR=icarus`), every record compared with the reference model (`make netlist-test-rtl` runs it on the RTL in Verilator) |
 | `make jitter` | the loop jitter test at full length |
 | `make cn0-sweep`, `make pull-in-sweep` | the top-level C/N0 and pull-in sweeps at full length |
 | `make loop-model` | the C/N0 and pull-in sweeps, realignment, recovery and jitter on the reference model with the front-end model |
