@@ -184,7 +184,7 @@ Python 3 with NumPy.
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.4 % (5,696 of 5,730) and 97.6 % (2,030 of 2,080), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
-| Formal proofs | crossing unbounded (65 s), bounded check 2 s, cover 36 s; conservation at 21 cycles (69 s, and 119 s for the `reported` task), cover 21 s; scheduler visits at 44 cycles (377 s), cover 76 s; the per-block progress bound not proved (listed open, not run); 388 s in all with two jobs at a machine load of about 28 | every task passes | `make formal FORMAL_OPEN=skip` |
+| Formal proofs | crossing unbounded (119 s), bounded check 2 s, cover 49 s; conservation at 21 cycles (90 s, and 218 s for the `reported` task), cover 23 s; scheduler visits at 44 cycles (589 s), cover 118 s; the per-block progress bound not proved (listed open, not run); 612 s in all with two jobs beside `make lint test elab` | every task passes | `make formal FORMAL_OPEN=skip` in `.ci/run` on a clean clone |
 | Synthesis, full size, slow corner, before placement | 502,494 cells, 109,193 µm², 20 macros, 74 min and 2.7 GB | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +212 ps (ingest event count), 55 endpoints under 300 ps | 0 or more | `make synth` |
 | Worst setup slack, `fe_clk_i` at 24.414 ns | +15,805 ps | 0 or more | `make synth` |
@@ -342,10 +342,9 @@ in `doc/test_plan.rst`.
   its Verilator build was stopped in elaboration to free the machine.
 - Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a
   mutant of another elaboration check would build there.
-- `.ci/run` has not yet been timed to its end on this design. A run on a
-  clean clone while other long jobs shared the machine (load average about
-  25) passed `make lint test elab` in 43 minutes, against the ten minutes
-  aimed at, and then stopped: four proofs had run past time-outs that
-  had been shortened for that run's aim, and `.ci/run` quit when the proof
-  step failed instead of going on to its other steps. The time-outs are
-  back at their earlier values and the proof step no longer stops the run.
+- `.ci/run` took 36.3 minutes on a clean clone with an empty HOME on an
+  8-core machine, against the half hour aimed at: `make lint test elab`
+  11.7 minutes (aim ten minutes), with the proofs beside it (10.2 minutes),
+  then `make coverage` 19.6 minutes, because it builds and runs every bench
+  again with coverage on, and `make mutants` 5.0 minutes (28 rows killed,
+  2 waived).
