@@ -190,12 +190,12 @@ where the pin placer needs about 620 um for that many pins on M4 and M5,
 so its core utilization is set to 15 %.
 
 A unit passes when every net is routed, the detailed router reports no DRC
-violation, and the worst setup slack at WC and the worst hold slack at BC
-are zero or more. After the flow, ``syn/pnr_timing.tcl`` reloads the routed
-design with its extracted parasitics and writes the worst setup and hold
-slack at each corner and the number of unrouted nets. ``syn/pnr_summary.py``
-then prints one line per unit, and a missing report or an unparsed line
-fails the unit.
+violation, and the worst setup and hold slack are zero or more at both
+corners. After the flow, ``syn/pnr_timing.tcl`` reloads the routed design
+with its extracted parasitics and writes the worst setup and hold slack at
+each corner and the number of unrouted nets. ``syn/pnr_summary.py`` then
+prints the four slacks and one verdict per unit, and a missing report, a
+missing or repeated slack line or an unparsed line fails the unit.
 
 Layout results
 --------------

@@ -54,7 +54,7 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
 # Corners
-# Setup is signed off at the slow corner and hold at the fast one.
+# Setup and hold are signed off at both corners.
 export CORNER = WC
 export CORNERS = WC BC
 

@@ -11,6 +11,7 @@ ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:
 SLACK = re.compile(r"^slack (WC|BC) (setup|hold) (-?\d+(?:\.\d+)?)$")
 COUNT = re.compile(r"^(nets|unrouted) (\d+)$")
 CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
+CHECKS = (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"))
 LOGS = ("1_1_yosys_canonicalize", "1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts",
         "5_2_route", "6_report")
 
@@ -75,12 +76,15 @@ def timing(path):
         match = SLACK.match(line)
         count = COUNT.match(line)
         if match:
-            slack[(match[1], match[2])] = float(match[3])
+            key = (match[1], match[2])
+            if key in slack:
+                raise Missing(f"second {key[0]} {key[1]} slack at line {number} of {path}")
+            slack[key] = float(match[3])
         elif count:
             counts[count[1]] = int(count[2])
         else:
             raise Missing(f"unparsed line {number} of {path}: {line}")
-    for key in (("WC", "setup"), ("BC", "hold")):
+    for key in CHECKS:
         if key not in slack:
             raise Missing(f"no {key[0]} {key[1]} slack in {path}")
     if "unrouted" not in counts:
@@ -107,14 +111,12 @@ def unit_row(build, unit):
         "macros": metric(synth, "floorplan__design__instance__count__macros", synth_path),
         "area": metric(final, "finish__design__instance__area", final_path),
         "util": 100 * metric(final, "finish__design__instance__utilization", final_path),
-        "setup": slack[("WC", "setup")],
-        "hold": slack[("BC", "hold")],
+        "slack": [slack[key] for key in CHECKS],
         "drc": metric(route, "detailedroute__route__drc_errors", route_path),
         "unrouted": counts["unrouted"],
         "minutes": run_time(log_dir) / 60,
     }
-    row["pass"] = (row["setup"] >= 0 and row["hold"] >= 0 and row["drc"] == 0 and
-                   row["unrouted"] == 0)
+    row["pass"] = (min(slack.values()) >= 0 and row["drc"] == 0 and row["unrouted"] == 0)
     return row
 
 
@@ -124,7 +126,7 @@ def main():
     build = Path(sys.argv[1])
     failed = 0
     print(f"{'Unit':<12} {'Design':<26} {'Cells':>8} {'Macros':>6} {'Area um2':>10} "
-          f"{'Util %':>6} {'Setup WC':>9} {'Hold BC':>8} {'DRC':>5} {'Unrouted':>8} "
+          f"{'Util %':>6} {'Setup WC':>9} {'Hold WC':>8} {'Setup BC':>9} {'Hold BC':>8} {'DRC':>5} {'Unrouted':>8} "
           f"{'Minutes':>7}  Result")
     for unit in sys.argv[2:]:
         try:
@@ -136,8 +138,8 @@ def main():
         verdict = "PASS" if row["pass"] else "FAIL"
         failed += 0 if row["pass"] else 1
         print(f"{row['unit']:<12} {row['design']:<26} {row['cells']:>8} {row['macros']:>6} "
-              f"{row['area']:>10.0f} {row['util']:>6.1f} {row['setup']:>9.0f} "
-              f"{row['hold']:>8.0f} {row['drc']:>5} {row['unrouted']:>8} "
+              f"{row['area']:>10.0f} {row['util']:>6.1f} {row['slack'][0]:>9.0f} {row['slack'][1]:>8.0f} "
+              f"{row['slack'][2]:>9.0f} {row['slack'][3]:>8.0f} {row['drc']:>5} {row['unrouted']:>8} "
               f"{row['minutes']:>7.1f}  {verdict}")
     print(f"{len(sys.argv) - 2 - failed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
