@@ -296,9 +296,21 @@ So with data bits at 40 dB-Hz, a channel started within half a bin of the
 carrier and half a chip of the code on the example's pull-in profile
 reaches PLL lock within 1 s with the second-order PLL and within 2.5 s
 with the third-order one. After a switch to the tracking profile its lock
-flag is set again within 250 ms and it reaches bit sync within 500 ms.
-These bounds hold for the runs above, with margins of 18 and 12 ms over
+flag is set again within 250 ms.
+These bounds hold for the runs above, with a margin of 18 ms over
 the worst run, and are not derived beyond them.
+
+Bit sync after the switch has no bound in time, because it depends on the
+data. The loop-init of the commit clears the histogram, and sync comes
+with the ``sync_threshold``-th data-bit change counted while the PLL lock
+flag is set (see `Bit synchronization and data bits`_), the eighth with
+the example's ``H = 8``. With 20 ms bits in runs of four equal bits, for
+example, a change comes every 80 ms, so sync comes 560 to 640 ms after
+the lock flag is set again. With random bits half the bit edges carry a
+change, so the eighth change comes 320 ms after the relock on average,
+and later than 500 ms after the switch in about 2 to 3% of switches (the
+chance of fewer than eight changes in the 24 or 25 bit edges after the
+relock).
 
 Period index and continuity
 ---------------------------
