@@ -210,7 +210,14 @@ Offset   Name               Type  Fields
 0x003C   BLOCK_INDEX_HI     RO    high half latched by the last LO read
 0x0040   FIFO_DROPS         CNT   words dropped by the crossing while running
 0x0044   BLOCKS_LOST        CNT   blocks lost for any reason, including those of a
-                                  count abandoned by merged front-end restarts
+                                  count abandoned by merged front-end restarts. A lost
+                                  block is counted when its block-lost event leaves
+                                  the ingest, at most one event ahead of the
+                                  correlator, so a block lost to a busy slot while
+                                  STOP holds the correlator is in SLOT_BUSY at once
+                                  and in BLOCKS_LOST only after STOP is cleared. The
+                                  blocks of an abandoned count are counted, one per
+                                  cycle, from the merge.
 0x0048   SLOT_BUSY          CNT   blocks lost because their ring slot was busy
 0x004C   MARK_OVERRUNS      CNT   time marks lost to an overrun
 0x0050   QUEUE_DROPS        CNT   records dropped because the record queue was full
@@ -231,7 +238,12 @@ Offset   Name               Type  Fields
 0x011C   PULSE_PERIOD       RW    pulse period in samples, 0 for a single pulse
 0x0120   PULSE_CTRL         RW    [0] ENABLE, [31] BUSY (RO); a write sends target,
                                   width, period and ENABLE to the front-end domain;
-                                  a write while BUSY gets SLVERR and sends nothing
+                                  a write while BUSY gets SLVERR and sends nothing.
+                                  BUSY is set while settings cross, while the
+                                  front-end domain is in reset, and after a reset
+                                  of either domain until the two domains have
+                                  completed their restart handshake, so a write
+                                  then gets SLVERR.
 0x0130   EPOCH_START_LO     RW    first measurement epoch sample index, low half
 0x0134   EPOCH_START_HI     RW    high half
 0x0138   EPOCH_PERIOD       RW    epoch period in samples, at least 512
@@ -251,7 +263,9 @@ Offset   Name                    Type  Fields
 =======  ======================  ====  =================================================
 0x0200   STAGE_CFG0..7           RW    channel configuration word, bits 32k+31..32k
          (0x0200 + 4k)                 in STAGE_CFGk (see `Channel configuration`_)
-0x0220   STAGE_CODE_INDEX        RW    [23:0] prompt chip index at sample 0
+0x0220   STAGE_CODE_INDEX        RW    [23:0] prompt chip index at sample 0, which
+                                       must be below the signal's code length ``L``.
+                                       COMMIT does not check it.
 0x0224   STAGE_CODE_FRAC         RW    prompt chip fraction at sample 0
 0x0228   STAGE_CODE_RATE         RW    code rate
 0x022C   STAGE_CARRIER_RATE      RW    carrier rate (signed)
@@ -304,7 +318,15 @@ Offset                Name             Type  Fields
                                              response waits for the correlator's
                                              answer; SLVERR if the channel is not
                                              enabled or already has a mode change
-                                             pending
+                                             pending. The answer waits only while
+                                             the scheduler takes a channel's
+                                             pending entries for a visit, at most
+                                             14 cycles, so BVALID rises 5 to 19
+                                             core cycles after the later of the
+                                             AW and W handshakes. STOP does not
+                                             hold it, and a change accepted while
+                                             STOP is set applies at the channel's
+                                             next visit.
 0x0A00 + 0x20p + 4k   PROFILE_p_WORDk  RW    word ``k`` (0 to 7) of loop profile
                                              ``p`` (0 to 7), reset to zero
 ====================  ===============  ====  ========================================
@@ -440,6 +462,11 @@ read returns either the pending commit or its outcome. A late commit clears
 it at the visit that refuses it, and COMMIT_CANCEL clears it before the B
 response of its write. A front-end restart clears it when the restart is
 handled.
+
+The command-pending bit shows a host NCO command and a loop-engine command
+alike. It is set from the write into the channel's pending slot until the
+visit that applies, cancels or drops the command, and a front-end restart
+clears it.
 
 Code memory
 ~~~~~~~~~~~
@@ -607,7 +634,9 @@ Bit   Name             irq_o   Set when
 16    TIME_MARK        2       a time mark is captured
 24    FIFO_DROP        3       the crossing drops a word while running
 25    SLOT_BUSY        3       a block is lost because its ring slot was busy
-26    CHANNEL_ERROR    3       a channel is disabled by an error
+26    CHANNEL_ERROR    3       a channel is disabled by an error, a front-end
+                               restart included (when the correlator handles the
+                               restart, and only if a channel was enabled)
 27    RING_HALTED      3       an AXI4 error response halts a ring
 28    RECORD_DROP      3       a record is dropped for any reason
 29    FE_RESTART       3       the front-end domain restarted its sample count
