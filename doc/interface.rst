@@ -133,6 +133,11 @@ overrun and not captured. The overrun count crosses with the next captured
 mark, so MARK_OVERRUNS and the MARK_OVERRUN interrupt follow that mark. A mark input that is already high when the
 front-end reset ends is not an edge.
 
+``time_mark_i`` must stay high, and low between marks, for at least two
+``fe_clk_i`` periods. The synchronizer can miss a shorter mark, which is
+then neither captured nor counted as an overrun. A mark that rises and
+falls while ``fe_clk_i`` is stopped is lost in the same way.
+
 Pulse output
 ------------
 
@@ -560,6 +565,13 @@ table and the settings are reset to zero. A search uses code table entries
 RESULT_INFO[16] tells whether they belong to the last search. Peak fields
 above the peak count read as zero. Cell values, lags, bins and the noise
 floor are defined in the acquisition document.
+
+A running search keeps FIRST_BIN, BIN_STEP, SEARCH_CFG, CODE_RATE,
+WINDOW_INDEX, WINDOW_FRAC and the decimation ``D`` of CAPTURE_CFG as they
+were at its START. It reads a code's table entry when it prepares that
+code's replica frame, which a standard search does once for each code and
+a segment search once for each slice. Writes to these registers and to the
+code table are answered OKAY while a search runs.
 
 A START with SEGMENT set runs a segment search of code table entry 0 over
 ``G`` segments from ``Q`` with rate ``R``, and gives one result, that of

@@ -247,6 +247,11 @@ carry whatever was accumulated outside the lost block. An integration that
 closes at sample 0 of a lost block holds no sample of it and is not
 flagged.
 
+The ingest passes a lost block on, in block order, as soon as it knows
+the block is lost, so a lost block can be visited before its last sample
+arrives. A block lost to a busy ring slot, for example, is known at its
+first word.
+
 NCO commands
 ------------
 
