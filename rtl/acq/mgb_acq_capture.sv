@@ -365,7 +365,8 @@ module mgb_acq_capture
       input boxcar_t value, input logic [RequantShiftWidth-1:0] shift);
     boxcar_t scaled;
     logic [SampleCodeWidth-1:0] result;
-    scaled = value >>> (shift + 1'b1);
+    // The sum is one bit wider than the field, so k = 7 shifts by eight
+    scaled = value >>> ((RequantShiftWidth + 1)'(shift) + 1'b1);
     if (scaled > CodeMax) begin
       result = SampleCodeWidth'(CodeMax);
     end else if (scaled < CodeMin) begin
