@@ -5,8 +5,9 @@
 // by a model of what its own proof shows. A local sample counter stands in
 // for the timebase, and the correlator side is free except that it releases
 // only slots it holds. We watch one block, chosen by the solver, and check it
-// against the ring writes seen on the word stream and the block events taken
-// by the correlator.
+// against the ring writes and the block events taken by the correlator. The
+// ring writes are read from inside the ingest, because its word port carries
+// every crossed word to acquisition, written or not.
 module mgb_ingest_formal
   import mgb_pkg::*;
 (
@@ -154,18 +155,22 @@ module mgb_ingest_formal
 
   logic unused;
   assign unused = ^{ring_req_ready, ring_rsp_valid, ring_rsp, fifo_drop, block_lost, slot_busy,
-                    fe_running, sample_index};
+                    fe_running, sample_index, word_valid, word};
 
-  // Word stream and block events
+  // Ring writes and block events
+  logic ring_write;
+  mgb_word_t ring_word;
   logic [WordInBlockWidth-1:0] write_word;
   logic [SlotWidth-1:0] write_slot;
   block_index_t write_block;
   logic take;
   logic take_block;
 
-  assign write_word = word.index[WordInBlockWidth-1:0];
-  assign write_slot = word.index[WordInBlockWidth+:SlotWidth];
-  assign write_block = word.index[WordInBlockWidth+:BlockIndexWidth];
+  assign ring_write = u_ingest.we_q;
+  assign ring_word = u_ingest.write_word_q;
+  assign write_word = ring_word.index[WordInBlockWidth-1:0];
+  assign write_slot = ring_word.index[WordInBlockWidth+:SlotWidth];
+  assign write_block = ring_word.index[WordInBlockWidth+:BlockIndexWidth];
   assign take = block_valid && block_ready_i;
   assign take_block = take && block.kind != BlockRestart;
 
@@ -233,10 +238,10 @@ module mgb_ingest_formal
       if (fe_restart || (take && block.kind == BlockRestart)) begin
         restart_seen_q <= 1'b1;
       end
-      if (word_valid && write_block == watch) begin
+      if (ring_write && write_block == watch) begin
         watch_written_q[write_word] <= 1'b1;
       end
-      if (word_valid && write_block != watch && write_slot == watch[SlotWidth-1:0]
+      if (ring_write && write_block != watch && write_slot == watch[SlotWidth-1:0]
           && watch_written_q != '0 && !watch_reported_q) begin
         watch_clobbered_q <= 1'b1;
       end
@@ -259,7 +264,7 @@ module mgb_ingest_formal
 `ifndef REPORTED
     if (rst_n) begin
       // A ring slot held by the correlator is never written
-      assert (!(word_valid && held_q[write_slot]));
+      assert (!(ring_write && held_q[write_slot]));
 
       // Block events in consecutive order, from zero after a restart marker
       assert (!(take_block && order_seen_q && block.block != order_last_q + 1'b1));
@@ -288,7 +293,7 @@ module mgb_ingest_formal
       assert (!(take_block && block.block > watch && watch_written_q != '0 && !watch_reported_q));
 
       // Nothing written once its block has been reported
-      assert (!(word_valid && write_block == watch && watch_reported_q));
+      assert (!(ring_write && write_block == watch && watch_reported_q));
     end
 `endif
   end
@@ -332,7 +337,7 @@ module mgb_ingest_formal
            && ready_taken_q == 2'd1);
     // A slot written again after the correlator released its ready block,
     // and a ready block taken from such a slot
-    cover (checking && word_valid && released_q[write_slot]);
+    cover (checking && ring_write && released_q[write_slot]);
     cover (checking && take && block.kind == BlockReady && released_q[block.slot]);
   end
 

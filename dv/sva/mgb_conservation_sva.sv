@@ -1,12 +1,13 @@
-// Sample conservation checks on the ports of mgb_ingest
+// Sample conservation checks on mgb_ingest
 //
-// Every ring write is seen on the word stream, and every block reaches the
-// correlator as one event. A ready block must have had all 64 of its words
-// written into its own slot, with no other block's word in between, and a
-// slot the correlator holds is never written. The checks pause after a
-// front-end restart until the next core reset, because block indices then
-// repeat and the two sides of the event queue see the restart at different
-// times.
+// Every block reaches the correlator as one event. A ready block must have
+// had all 64 of its words written into its own slot, with no other block's
+// word in between, and a slot the correlator holds is never written. The
+// ring writes are bound from inside the ingest, because its word port to
+// acquisition carries every crossed word, written or not. The checks pause
+// after a front-end restart until the next core reset, because block indices
+// then repeat and the two sides of the event queue see the restart at
+// different times.
 module mgb_conservation_sva
   import mgb_pkg::*;
 #(
@@ -20,8 +21,8 @@ module mgb_conservation_sva
     input block_t                 block_o,
     input logic                   release_valid_i,
     input logic   [SlotWidth-1:0] release_slot_i,
-    input logic                   word_valid_o,
-    input word_t                  word_o,
+    input logic                   ring_write_i,
+    input word_t                  ring_word_i,
     input logic                   fe_restart_o
 );
 
@@ -35,9 +36,9 @@ module mgb_conservation_sva
   logic take;
   logic take_block;
 
-  assign write_word = word_o.index[GroupWidth-1:0];
-  assign write_slot = word_o.index[GroupWidth+SlotWidth-1:GroupWidth];
-  assign write_block = word_o.index[WordIndexWidth-1:GroupWidth];
+  assign write_word = ring_word_i.index[GroupWidth-1:0];
+  assign write_slot = ring_word_i.index[GroupWidth+SlotWidth-1:GroupWidth];
+  assign write_block = ring_word_i.index[WordIndexWidth-1:GroupWidth];
   assign take = block_valid_o && block_ready_i;
   assign take_block = take && block_o.kind != BlockRestart;
 
@@ -71,7 +72,7 @@ module mgb_conservation_sva
         end
       end
 
-      if (word_valid_o) begin
+      if (ring_write_i) begin
         filled_q[write_slot] <= 1'b1;
         slot_block_q[write_slot] <= write_block;
         if (filled_q[write_slot] && slot_block_q[write_slot] == write_block) begin
@@ -98,7 +99,7 @@ module mgb_conservation_sva
 
   // A slot the correlator holds is never written
   write_free_slot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_o |-> !held_q[write_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_write_i |-> !held_q[write_slot]);
 
   // The correlator releases only slots it holds
   release_held_a :
@@ -131,6 +132,6 @@ module mgb_conservation_sva
   // Nothing is written for a block once it has been reported
   write_unreported_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      checking && word_valid_o && order_seen_q |-> write_block > order_last_q);
+      checking && ring_write_i && order_seen_q |-> write_block > order_last_q);
 
 endmodule

@@ -6,7 +6,8 @@
 // every word of a block that owns a free slot into the ring, tracks the block
 // being filled, and queues one event per block in block order (ready, lost, or
 // a restart marker after a front-end reset). Ring writes take the single RAM
-// port, so the correlator's read request is refused in a write cycle.
+// port, so the correlator's read request is refused in a write cycle. Every
+// word that crossed goes on to the acquisition engine, ring slot or not.
 module mgb_ingest #(
     parameter mgb_pkg::mgb_cfg_t Cfg = mgb_pkg::MgbDefaultCfg,
     parameter type word_t = mgb_pkg::mgb_word_t,
@@ -439,8 +440,9 @@ module mgb_ingest #(
     end
   end
 
+  // The ring takes this word only with we_q, but acquisition takes every one
   always_ff @(posedge clk_i) begin
-    if (write) begin
+    if (in_valid_q) begin
       write_word_q <= in_word_q;
     end
   end
@@ -482,8 +484,20 @@ module mgb_ingest #(
 
   assign ring_rsp_valid_o   = ring_rsp_valid_q;
   assign ring_rsp_o.samples = ram_rdata;
-  assign word_valid_o       = we_q;
-  assign word_o             = write_word_q;
+
+  // Word stream to acquisition, in step with fe_restart_o
+  logic word_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_q <= 1'b0;
+    end else begin
+      word_valid_q <= in_valid_q;
+    end
+  end
+
+  assign word_valid_o = word_valid_q;
+  assign word_o       = write_word_q;
 
   // Block events
   mgb_ingest_events #(
@@ -574,6 +588,10 @@ module mgb_ingest #(
   // A slot is released only while held
   release_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_n) release_fire |-> held_q[release_slot_i]);
+
+  // Acquisition sees every word that the ring takes
+  write_streamed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n) we_q |-> word_valid_o);
 
   // Ring reads are never granted in a write cycle
   read_not_in_write_a :
