@@ -58,12 +58,17 @@ time events, bit 3 errors (see `Interrupts`_).
 Clocks and resets
 -----------------
 
-``clk_i`` and ``fe_clk_i`` are asynchronous. Each reset asserts
-asynchronously and is released inside the block through a reset
-synchronizer. Each side of every clock crossing is reset only by its own
-domain's reset. The other domain's reset reaches it as a synchronized
-request that clears it synchronously, so a reset in one domain never
-changes a signal in the other domain asynchronously.
+``clk_i`` and ``fe_clk_i`` are asynchronous, and ``fe_clk_i`` may run at
+any frequency up to that of ``clk_i``. The sample rate (the rate of edges
+with ``fe_valid_i`` high) may be any rate at which a block lasts at least
+the per-block progress bound of the specification ("Per-block progress")
+for the channels enabled. Because a sample takes an ``fe_clk_i`` edge,
+words then come at least eight core cycles apart, as the acquisition
+capture needs. Each reset asserts asynchronously and is released inside
+the block through a reset synchronizer. Each side of every clock crossing
+is reset only by its own domain's reset. The other domain's reset reaches
+it as a synchronized request that clears it synchronously, so a reset in
+one domain never changes a signal in the other domain asynchronously.
 
 A core reset alone clears all core state and every channel enable. While
 ``rst_ni`` is low, and for two ``clk_i`` cycles after it rises while the
@@ -75,13 +80,23 @@ from before a reset arrives after it. The front-end side keeps counting
 samples and the pulse output keeps its settings. The crossing drops words
 until both sides run again. After the reset the first block whose first
 word arrives is the first block processed. Software should quiesce the
-engine first with the ``STOP`` bit and wait for ``IDLE``.
+engine first with the ``STOP`` bit and wait for ``IDLE``. When both resets
+are applied together, as at power-up, and ``rst_ni`` is released first,
+the crossing runs before word 0 of the new count arrives, so block 0 is the
+first block processed. If ``fe_rst_ni`` is released first, block 0 can be
+passed over.
 
-A front-end reset alone restarts the sample count at zero and ignores
-``fe_valid_i`` while ``fe_rst_ni`` is low and at the first four
-``fe_clk_i`` rising edges after it rises, while the release passes two
-synchronizers. Sample 0 is the first sample presented at the fifth rising
-edge or later. Its effects on channels,
+A front-end reset restarts the sample count at zero. ``fe_valid_i`` is
+ignored while ``fe_rst_ni`` is low and at the first 31 ``fe_clk_i`` rising
+edges after it rises, so sample 0 is the first sample presented at the
+32nd rising edge or later. Edges are counted from the first rising edge
+after ``fe_rst_ni`` rises, and ``fe_rst_ni`` must not rise within the
+setup and hold window of a rising edge (the testbenches release it at a
+falling edge). The delay lets the sample crossing restart first. Its
+restart takes the two release synchronizers and two round trips of a
+handshake between the clock domains, at most 26 edges when ``fe_clk_i``
+runs as fast as ``clk_i``, so the crossing runs before word 0 is complete
+at the 39th edge. The effects of a front-end reset alone on channels,
 commits, commands and the epoch schedule are given in the specification
 ("Front-end reset"). The time-mark capture and pulse settings in the
 front-end domain are cleared by it, so the pulse stays low until new
@@ -98,8 +113,12 @@ writes. Every word thus leaves the FIFO three word periods plus three to
 five core cycles after it was written, the spread being synchronizer
 uncertainty. At 40.96 Msps with every sample valid that is 592 to 597 ns.
 The ring write follows two core cycles later. Nothing is inserted or
-deleted. A word that finds the FIFO full or the crossing not running is
-dropped and counted, and its block is lost.
+deleted. A word that finds the FIFO full is dropped and counted, and its
+block is lost. Words that arrive while a core reset stops the crossing, or
+while the core is leaving that reset, are discarded without a count. A
+word that still finds the crossing restarting after a front-end reset
+would be dropped and counted in the same way, but the rule for sample 0 in
+`Clocks and resets`_ keeps that from happening.
 
 Dropped words are counted in the front-end domain and the count travels
 with the next word that gets through, so FIFO_DROPS and the FIFO_DROP
@@ -203,12 +222,20 @@ Offset   Name               Type  Fields
 0x0020   IRQ_STATUS         W1C   interrupt status (see `Interrupts`_)
 0x0024   IRQ_ENABLE         RW    interrupt enables, same bits
 0x0030   SAMPLE_INDEX_LO    RO    index of the next sample expected by the core,
-                                  low half; reading it latches the high half
+                                  low half; reading it latches the high half.
+                                  A word is counted in the core cycle in which
+                                  it is written into the ring (or would be, in a
+                                  lost block)
 0x0034   SAMPLE_INDEX_HI    RO    high half latched by the last LO read
 0x0038   BLOCK_INDEX_LO     RO    index of the last block whose visits completed,
                                   low half; reading it latches the high half
 0x003C   BLOCK_INDEX_HI     RO    high half latched by the last LO read
-0x0040   FIFO_DROPS         CNT   words dropped by the crossing while running
+0x0040   FIFO_DROPS         CNT   words dropped and counted by the crossing (see
+                                  `Sample crossing latency`_). The drops of a
+                                  gap travel with the word after it and are
+                                  then added one per core cycle, so a gap of
+                                  224 words is complete in FIFO_DROPS about
+                                  224 cycles after that word
 0x0044   BLOCKS_LOST        CNT   blocks lost for any reason, including those of a
                                   count abandoned by merged front-end restarts
 0x0048   SLOT_BUSY          CNT   blocks lost because their ring slot was busy
