@@ -22,6 +22,7 @@ module mgb_cdc_fifo #(
     output logic                     wr_full_o,
     output logic                     wr_drop_o,
     output logic                     wr_running_o,
+    output logic                     wr_held_o,
     input  logic                     rd_clk_i,
     input  logic                     rd_rst_ni,
     output logic                     rd_valid_o,
@@ -37,6 +38,7 @@ module mgb_cdc_fifo #(
   (* anyseq *) logic start;
   (* anyseq *) logic full;
   (* anyseq *) logic present;
+  (* anyseq *) logic held;
 
   logic run_q;
   logic run_seen_q;
@@ -98,6 +100,7 @@ module mgb_cdc_fifo #(
 
   assign wr_drop_o    = drop_q;
   assign wr_running_o = run_q;
+  assign wr_held_o    = !run_q && held;
   assign rd_level_o   = run_q ? fill : '0;
   assign rd_running_o = run_q;
   assign rd_restart_o = run_q && !run_seen_q;

@@ -44,6 +44,9 @@ package mgb_pkg;
   localparam int unsigned SampleCodeWidth = 4;
   localparam int unsigned WordWidth = 64;
 
+  // First fe_clk_i edge after a front-end reset that can accept sample 0
+  localparam int unsigned FirstSampleEdge = 32;
+
   localparam int unsigned AccWidth = 28;
   localparam int unsigned CarrierPhaseWidth = 64;
   localparam int unsigned CarrierRateWidth = 32;

@@ -19,7 +19,7 @@ module mgb_fe_model #(
   // valid control, set by the test
   bit enable = 1'b1;
   bit reset_valid = 1'b0;
-  int unsigned release_cycles = 4;
+  int unsigned release_cycles = 31;
   int unsigned gap_percent = 0;
   int unsigned gap_on = 1;
   int unsigned gap_period = 1;

@@ -121,11 +121,14 @@ module mgb_ingest #(
   end
 
   // Drop count
-  // Words that find the crossing full while it runs are counted here, and
-  // the count rides with the next word that gets through. The outcome is
-  // taken from the full flag because the crossing reports drops a cycle late.
+  // Words that find the crossing full, or still restarting after our own
+  // reset, are counted here, and the count rides with the next word that
+  // gets through. Words that arrive while the crossing is held by a core
+  // reset are discarded without a count. The outcome is taken from the flags
+  // because the crossing reports drops a cycle late.
   logic                     wr_drop;
   logic                     wr_running;
+  logic                     wr_held;
   logic                     wr_full;
   logic                     fe_word_lost;
   logic     [DropWidth-1:0] fe_drops_q;
@@ -133,12 +136,12 @@ module mgb_ingest #(
 
   assign fe_push.drops = fe_drops_q;
   assign fe_push.word  = fe_word_q;
-  assign fe_word_lost  = fe_word_valid_q && wr_full;
+  assign fe_word_lost  = fe_word_valid_q && (wr_full || !wr_running);
 
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
       fe_drops_q <= '0;
-    end else if (!wr_running) begin
+    end else if (wr_held) begin
       fe_drops_q <= '0;
     end else if (fe_word_valid_q) begin
       if (!fe_word_lost) begin
@@ -176,6 +179,7 @@ module mgb_ingest #(
       .wr_full_o   (wr_full),
       .wr_drop_o   (wr_drop),
       .wr_running_o(wr_running),
+      .wr_held_o   (wr_held),
       .rd_clk_i    (clk_i),
       .rd_rst_ni   (rst_n),
       .rd_valid_o  (rd_valid),
@@ -509,18 +513,22 @@ module mgb_ingest #(
 
   // Drop pulses
   // Counts that arrive with words are added to a pending count, which is
-  // paid out as one pulse per dropped word.
+  // paid out as one pulse per dropped word. Before the first word 0 after a
+  // core reset a count belongs to words that are discarded without a
+  // report, so it is ignored.
   logic [PendingWidth-1:0] pending_drops_q;
   logic [  PendingWidth:0] pending_sum;
   logic                    drop_pulse_q;
+  logic [   DropWidth-1:0] in_drops;
 
-  assign pending_sum = {1'b0, pending_drops_q} + (PendingWidth + 1)'(in_drops_q);
+  assign in_drops    = synced_q ? in_drops_q : '0;
+  assign pending_sum = {1'b0, pending_drops_q} + (PendingWidth + 1)'(in_drops);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       pending_drops_q <= '0;
       drop_pulse_q    <= 1'b0;
-    end else if (in_drops_q != '0) begin
+    end else if (in_drops != '0) begin
       pending_drops_q <= pending_sum[PendingWidth] ? PendingMax : pending_sum[PendingWidth-1:0];
       drop_pulse_q    <= 1'b0;
     end else begin
@@ -596,6 +604,35 @@ module mgb_ingest #(
   ready_owned_a :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       push_valid && push_kind == BlockReady |-> busy_q[word_slot] && write);
+
+  // Core reset or restart seen since our release. The crossing shows the
+  // core side held at the first two edges after our release whatever its
+  // state, so the flag is taken from the third edge on.
+  logic [1:0] fe_edges_q;
+  logic       core_restarted_q;
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      fe_edges_q       <= '0;
+      core_restarted_q <= 1'b0;
+    end else begin
+      if (fe_edges_q != 2'd2) begin
+        fe_edges_q <= fe_edges_q + 1'b1;
+      end
+      if (!rst_n || (wr_held && fe_edges_q == 2'd2)) begin
+        core_restarted_q <= 1'b1;
+      end
+    end
+  end
+
+  // A word of counted samples never finds the writer still restarting
+  // after our own reset while the core runs. The first sample edge is
+  // placed so that this holds at every allowed clock ratio. Such a word is
+  // still counted and its block lost, but the first sample edge is then
+  // too early.
+  word_not_early_a :
+  assert property (@(posedge fe_clk_i) disable iff (!fe_rst_n)
+      fe_word_valid_q && !core_restarted_q |-> wr_running);
 
   // Every word popped is written or accounted to a lost block
   nothing_accepted_in_reset_a :

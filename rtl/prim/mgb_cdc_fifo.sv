@@ -29,7 +29,9 @@
 // pointer cleared by a reset is never seen before the alarm that stops the
 // other side. The writer learns of a reader reset only through the
 // synchronizer, so a word accepted in the first write cycles after a reader
-// reset is lost with the restart.
+// reset is lost with the restart. wr_held_o marks the write cycles in which
+// the writer sees the reader side in reset or restarting, so the source can
+// tell those drops from drops in its own restart.
 module mgb_cdc_fifo #(
     parameter type data_t = logic,
     parameter int unsigned Depth = 8,
@@ -45,6 +47,7 @@ module mgb_cdc_fifo #(
     output logic                     wr_full_o,
     output logic                     wr_drop_o,
     output logic                     wr_running_o,
+    output logic                     wr_held_o,
     input  logic                     rd_clk_i,
     input  logic                     rd_rst_ni,
     output logic                     rd_valid_o,
@@ -77,6 +80,7 @@ module mgb_cdc_fifo #(
   data_t storage_q[Depth];
 
   logic wr_run;
+  logic wr_held;
   pointer_t wr_binary_q;
   pointer_t wr_gray_q;
   pointer_t rd_gray_in_wr;
@@ -100,6 +104,7 @@ module mgb_cdc_fifo #(
       .a_clk_i (wr_clk_i),
       .a_rst_ni(wr_rst_ni),
       .a_run_o (wr_run),
+      .a_held_o(wr_held),
       .b_clk_i (rd_clk_i),
       .b_rst_ni(rd_rst_ni),
       .b_run_o (rd_run)
@@ -146,6 +151,7 @@ module mgb_cdc_fifo #(
   assign wr_full_o = wr_run && wr_full;
   assign wr_drop_o = wr_drop_q;
   assign wr_running_o = wr_run;
+  assign wr_held_o = wr_held;
 
   // Read side
   mgb_sync #(

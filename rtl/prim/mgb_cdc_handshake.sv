@@ -24,6 +24,7 @@ module mgb_cdc_handshake #(
 );
 
   logic  src_run;
+  logic  src_held;
   logic  src_request_q;
   logic  src_accept;
   data_t src_data_q;
@@ -43,10 +44,14 @@ module mgb_cdc_handshake #(
       .a_clk_i (src_clk_i),
       .a_rst_ni(src_rst_ni),
       .a_run_o (src_run),
+      .a_held_o(src_held),
       .b_clk_i (dst_clk_i),
       .b_rst_ni(dst_rst_ni),
       .b_run_o (dst_run)
   );
+
+  logic unused_held;
+  assign unused_held = src_held;
 
   // Source side
   mgb_sync #(

@@ -5,13 +5,15 @@
 // alarm. The resetting side then runs one four-phase request and acknowledge
 // with the other side and drops its alarm when the acknowledge has fallen.
 // A side runs only while its own alarm is low, it sees no alarm or request
-// from the other side and it is not acknowledging one.
+// from the other side and it is not acknowledging one. Side A is held while
+// it sees the alarm of side B.
 module mgb_cdc_restart #(
     parameter int unsigned SyncStages = 2
 ) (
     input  logic a_clk_i,
     input  logic a_rst_ni,
     output logic a_run_o,
+    output logic a_held_o,
     input  logic b_clk_i,
     input  logic b_rst_ni,
     output logic b_run_o
@@ -73,7 +75,8 @@ module mgb_cdc_restart #(
     end
   end
 
-  assign a_run_o = !(a_alarm_q || a_acknowledge_q || b_alarm_in_a || b_request_in_a);
+  assign a_run_o  = !(a_alarm_q || a_acknowledge_q || b_alarm_in_a || b_request_in_a);
+  assign a_held_o = b_alarm_in_a;
 
   // Side B
   mgb_sync #(

@@ -75,11 +75,34 @@ module mgb_timebase #(
 
   // Front-end domain
 
+  // Count start
+  // The release reaches us at the fourth edge, through the top-level
+  // synchronizer and ours, and we accept no sample for SettleEdges more
+  // edges. The crossing writer is released at the same edge and needs up
+  // to 22 edges for the two round trips of its restart handshake when
+  // fe_clk_i is as fast as clk_i, so word 0 always finds it running.
+  localparam int unsigned SettleEdges = FirstSampleEdge - 5;
+  localparam int unsigned SettleWidth = $clog2(SettleEdges + 1);
+  localparam logic [SettleWidth-1:0] SettleDone = SettleWidth'(SettleEdges);
+
+  logic [SettleWidth-1:0] settle_q;
+  logic                   fe_counting;
+
+  assign fe_counting = settle_q == SettleDone;
+
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      settle_q <= '0;
+    end else if (!fe_counting) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
   // Sample counter
   logic [SampleIndexWidth-1:0] fe_index_q;
   logic                        fe_accept;
 
-  assign fe_accept = fe_valid_i && fe_rst_n;
+  assign fe_accept = fe_valid_i && fe_counting;
 
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
@@ -423,6 +446,11 @@ module mgb_timebase #(
   assign tag_valid_o = tag_valid_q;
   assign tag_o       = tag_q;
 
+  // Parameter checks
+  if (FirstSampleEdge < 6) begin : gen_first_edge_check
+    $error("mgb_timebase needs the first sample edge past the two reset synchronizers");
+  end
+
 `ifndef SYNTHESIS
   // Tag output handshake
   tag_stable_a :
@@ -460,6 +488,10 @@ module mgb_timebase #(
   assert property (@(posedge clk_i) disable iff (!rst_n)
       epoch_after_ok_q |-> epoch_next_ok_q &&
       epoch_after_q == epoch_next_q + SampleIndexWidth'(epoch_period_q));
+
+  // No sample before the first allowed edge
+  fe_settle_a :
+  assert property (@(posedge fe_clk_i) disable iff (!fe_rst_n) !fe_counting |-> fe_index_q == '0);
 
   // Sample counter moves by one per accepted sample
   fe_index_step_a :
