@@ -1,4 +1,5 @@
-// Testbench for mgb_cdc_fifo and mgb_cdc_handshake
+// Testbench for mgb_cdc_fifo and mgb_cdc_handshake, and for sample 0 through
+// the front-end path of timebase and ingest
 
 module tb_crossing;
 
@@ -87,6 +88,7 @@ module tb_crossing;
   logic wr_full;
   logic wr_drop;
   logic wr_running;
+  logic wr_held;
   logic rd_valid;
   word_t rd_data;
   logic rd_ready;
@@ -107,6 +109,7 @@ module tb_crossing;
       .wr_full_o   (wr_full),
       .wr_drop_o   (wr_drop),
       .wr_running_o(wr_running),
+      .wr_held_o   (wr_held),
       .rd_clk_i    (rd_clk),
       .rd_rst_ni   (rd_rst_n),
       .rd_valid_o  (rd_valid),
@@ -224,6 +227,9 @@ module tb_crossing;
       end
       if (wr_running && !write_running_seen) begin
         write_epoch++;
+      end
+      if (wr_held && wr_running) begin
+        fail("wr_held_o while the writer runs");
       end
       write_running_seen = wr_running;
       expect_drop = 1'b0;
@@ -475,6 +481,353 @@ module tb_crossing;
     end
   endfunction
 
+  // Front-end path as in mgb_top
+  // The timebase and the ingest on the same clocks, with the top-level
+  // front-end reset synchronizer, so that sample 0 can be checked against
+  // the interface rule: fe_valid_i is ignored at the first 31 rising edges
+  // after fe_rst_ni rises, and sample 0 is the first sample presented at
+  // the 32nd edge or later.
+  localparam int unsigned FirstSampleEdge = 32;
+
+  logic path_fe_rst_raw_n = 1'b1;
+  logic path_rst_raw_n = 1'b1;
+  logic path_fe_rst_n;
+  logic path_valid = 1'b0;
+  logic [3:0] path_i = '0;
+  logic [3:0] path_q = '0;
+  logic [63:0] path_index;
+  logic path_accept;
+  logic path_pulse;
+  logic path_mark_valid;
+  mgb_pkg::mgb_mark_t path_mark;
+  logic path_pulse_ready;
+  logic path_epoch_enabled;
+  logic path_epoch_cancelled;
+  logic path_tb_block_ready;
+  logic path_tag_valid;
+  mgb_pkg::mgb_block_tag_t path_tag;
+  logic path_block_valid;
+  mgb_pkg::mgb_block_t path_block;
+  logic path_ring_ready;
+  logic path_ring_rsp_valid;
+  mgb_pkg::mgb_ring_rsp_t path_ring_rsp;
+  logic path_release_valid = 1'b0;
+  logic [1:0] path_release_slot = '0;
+  logic path_word_valid;
+  mgb_pkg::mgb_word_t path_word;
+  logic path_fifo_drop;
+  logic path_block_lost;
+  logic path_slot_busy;
+  logic path_fe_restart;
+  logic path_fe_running;
+  logic [63:0] path_sample_index;
+
+  mgb_reset_sync u_path_fe_reset (
+      .clk_i (wr_clk),
+      .rst_ni(path_fe_rst_raw_n),
+      .rst_no(path_fe_rst_n)
+  );
+
+  mgb_timebase u_path_timebase (
+      .clk_i            (rd_clk),
+      .rst_ni           (path_rst_raw_n),
+      .fe_clk_i         (wr_clk),
+      .fe_rst_ni        (path_fe_rst_n),
+      .fe_valid_i       (path_valid),
+      .fe_index_o       (path_index),
+      .fe_accept_o      (path_accept),
+      .time_mark_i      (1'b0),
+      .pulse_o          (path_pulse),
+      .mark_valid_o     (path_mark_valid),
+      .mark_o           (path_mark),
+      .pulse_valid_i    (1'b0),
+      .pulse_ready_o    (path_pulse_ready),
+      .pulse_cfg_i      ('0),
+      .epoch_load_i     (1'b0),
+      .epoch_cfg_i      ('0),
+      .epoch_stop_i     (1'b0),
+      .epoch_enabled_o  (path_epoch_enabled),
+      .epoch_cancelled_o(path_epoch_cancelled),
+      .block_valid_i    (1'b0),
+      .block_ready_o    (path_tb_block_ready),
+      .block_i          ('0),
+      .tag_valid_o      (path_tag_valid),
+      .tag_ready_i      (1'b1),
+      .tag_o            (path_tag)
+  );
+
+  mgb_ingest u_path_ingest (
+      .clk_i           (rd_clk),
+      .rst_ni          (path_rst_raw_n),
+      .fe_clk_i        (wr_clk),
+      .fe_rst_ni       (path_fe_rst_n),
+      .fe_accept_i     (path_accept),
+      .fe_index_i      (path_index),
+      .fe_i_i          (path_i),
+      .fe_q_i          (path_q),
+      .block_valid_o   (path_block_valid),
+      .block_ready_i   (1'b1),
+      .block_o         (path_block),
+      .ring_req_valid_i(1'b0),
+      .ring_req_ready_o(path_ring_ready),
+      .ring_req_i      ('0),
+      .ring_rsp_valid_o(path_ring_rsp_valid),
+      .ring_rsp_o      (path_ring_rsp),
+      .release_valid_i (path_release_valid),
+      .release_slot_i  (path_release_slot),
+      .word_valid_o    (path_word_valid),
+      .word_o          (path_word),
+      .fifo_drop_o     (path_fifo_drop),
+      .block_lost_o    (path_block_lost),
+      .slot_busy_o     (path_slot_busy),
+      .fe_restart_o    (path_fe_restart),
+      .fe_running_o    (path_fe_running),
+      .sample_index_o  (path_sample_index)
+  );
+
+  // Path stimulus
+  // Samples are offered at every edge, in reset too, so that sample 0 is the
+  // one presented at the first allowed edge.
+  bit path_enable = 1'b0;
+
+  always @(posedge wr_clk) begin
+    path_valid <= path_enable;
+    path_i <= 4'($urandom());
+    path_q <= 4'($urandom());
+  end
+
+  // Samples of this count and the one before, by sample index
+  logic [7:0] path_samples[$];
+  logic [7:0] path_samples_before[$];
+  int unsigned path_fe_epoch = 0;
+  int unsigned path_core_epoch = 0;
+  int unsigned path_edges = 0;
+  int unsigned path_run_edge = 0;
+  int unsigned path_run_edge_worst = 0;
+  bit path_run_seen = 1'b0;
+
+  always @(negedge path_fe_rst_raw_n) begin
+    path_fe_epoch++;
+    path_samples_before = path_samples;
+    path_samples.delete();
+  end
+
+  always @(posedge wr_clk) begin
+    if (!path_fe_rst_raw_n) begin
+      path_edges = 0;
+      path_run_seen = 1'b0;
+    end else begin
+      path_edges++;
+      if (path_edges >= FirstSampleEdge && path_valid) begin
+        path_samples.push_back({path_q, path_i});
+      end
+      if (!path_run_seen && u_path_ingest.wr_running) begin
+        path_run_seen = 1'b1;
+        path_run_edge = path_edges;
+        if (path_edges > path_run_edge_worst) begin
+          path_run_edge_worst = path_edges;
+        end
+      end
+    end
+  end
+
+  // Path monitor
+  // Every word written to the ring must hold the samples of its index in
+  // the count that the crossing restarted on.
+  longint unsigned path_words = 0;
+  longint unsigned path_drops = 0;
+  longint unsigned path_lost = 0;
+  longint unsigned path_first_word = 0;
+  bit path_first_seen = 1'b0;
+  mgb_pkg::mgb_block_t path_events[$];
+
+  always @(posedge rd_clk) begin
+    path_release_valid <= 1'b0;
+    if (!path_rst_raw_n) begin
+      path_events.delete();
+    end else begin
+      if (u_path_ingest.rd_restart) begin
+        path_core_epoch = path_fe_epoch;
+        path_first_seen = 1'b0;
+      end
+      if (path_word_valid) begin
+        check_path_word(path_word);
+        path_words++;
+        if (!path_first_seen) begin
+          path_first_seen = 1'b1;
+          path_first_word = 64'(path_word.index);
+        end
+      end
+      if (path_fifo_drop) begin
+        path_drops++;
+      end
+      if (path_block_lost) begin
+        path_lost++;
+      end
+      if (path_block_valid) begin
+        path_events.push_back(path_block);
+        if (path_block.kind == mgb_pkg::BlockReady) begin
+          path_release_valid <= 1'b1;
+          path_release_slot  <= path_block.slot;
+        end
+      end
+    end
+  end
+
+  function automatic void check_path_word(mgb_pkg::mgb_word_t word);
+    int unsigned first;
+    logic [7:0] expected_lanes[$];
+    if (path_core_epoch == path_fe_epoch) begin
+      expected_lanes = path_samples;
+    end else if (path_core_epoch + 1 == path_fe_epoch) begin
+      expected_lanes = path_samples_before;
+    end else begin
+      fail($sformatf("ring word %0d from a count two resets old", word.index));
+      return;
+    end
+    first = 8 * int'(word.index);
+    if (first + 8 > expected_lanes.size()) begin
+      fail($sformatf("ring word %0d holds samples that were never accepted", word.index));
+      return;
+    end
+    for (int lane = 0; lane < 8; lane++) begin
+      if (word.samples[lane] !== expected_lanes[first+lane]) begin
+        fail($sformatf(
+             "ring word %0d lane %0d is %h, sample %0d was %h",
+             word.index,
+             lane,
+             word.samples[lane],
+             first + lane,
+             expected_lanes[first+lane]
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // Runs the path until block 0 of the count after the last restart is
+  // ready, then checks the events since the mark: the expected number of
+  // lost blocks, a restart marker if one is expected, and block 0 next.
+  task automatic path_expect_block0(string name, int unsigned lost, bit restart,
+                                    longint unsigned drops_before, longint unsigned lost_before);
+    int unsigned guard = 0;
+    int unsigned lost_events = 0;
+    bit restart_seen = 1'b0;
+    bit ready_seen = 1'b0;
+    mgb_pkg::mgb_block_t event_block;
+    while (!ready_seen && guard < 400_000) begin
+      @(posedge rd_clk);
+      guard++;
+      while (path_events.size() > 0 && !ready_seen) begin
+        event_block = path_events.pop_front();
+        case (event_block.kind)
+          mgb_pkg::BlockLost: begin
+            lost_events++;
+            if (restart_seen || !restart) begin
+              fail($sformatf("%s: block %0d of the new count lost", name, event_block.block));
+            end
+          end
+          mgb_pkg::BlockRestart: begin
+            restart_seen = 1'b1;
+          end
+          default: begin
+            if (restart && !restart_seen) begin
+              continue;
+            end
+            ready_seen = 1'b1;
+            if (event_block.block != 0) begin
+              fail($sformatf("%s: first ready block %0d, expected block 0", name, event_block.block
+                   ));
+            end
+          end
+        endcase
+      end
+    end
+    if (!ready_seen) begin
+      fail($sformatf("%s: no ready block after the reset", name));
+    end
+    if (restart_seen != restart) begin
+      fail($sformatf("%s: restart marker %0s", name, restart ? "missing" : "not expected"));
+    end
+    if (lost_events != lost || path_lost - lost_before != 64'(lost)) begin
+      fail($sformatf(
+           "%s: %0d block-lost events and %0d lost blocks counted, expected %0d",
+           name,
+           lost_events,
+           path_lost - lost_before,
+           lost
+           ));
+    end
+    if (path_drops != drops_before) begin
+      fail($sformatf("%s: %0d words dropped", name, path_drops - drops_before));
+    end
+    if (!path_first_seen || path_first_word != 0) begin
+      fail($sformatf("%s: first word after the restart is word %0d", name, path_first_word));
+    end
+    $display("  %s: writer running at edge %0d", name, path_run_edge);
+  endtask
+
+  task automatic path_release_core_first(int unsigned delay_cycles);
+    @(posedge rd_clk);
+    #($urandom_range(1, 2 * rd_half_ps - 1));
+    path_rst_raw_n = 1'b1;
+    repeat (delay_cycles) @(posedge rd_clk);
+    @(posedge wr_clk);
+    #($urandom_range(1, 2 * wr_half_ps - 1));
+    path_fe_rst_raw_n = 1'b1;
+  endtask
+
+  // One round of the path at the current clocks: power-up with the core
+  // released first, a front-end reset alone in mid-block, and overlapping
+  // resets in the given order with the core released first.
+  task automatic path_round(bit core_asserted_first);
+    longint unsigned drops_before;
+    longint unsigned lost_before;
+    // power-up
+    drops_before = path_drops;
+    lost_before  = path_lost;
+    path_release_core_first($urandom_range(0, 30));
+    path_expect_block0("power-up", 0, 1'b0, drops_before, lost_before);
+
+    // front-end reset alone in mid-block
+    repeat (64 * 8 + $urandom_range(16, 400)) @(posedge wr_clk);
+    drops_before = path_drops;
+    lost_before  = path_lost;
+    @(posedge wr_clk);
+    #($urandom_range(1, 2 * wr_half_ps - 1));
+    path_fe_rst_raw_n = 1'b0;
+    repeat ($urandom_range(1, 12)) @(posedge wr_clk);
+    #($urandom_range(1, 2 * wr_half_ps - 1));
+    path_fe_rst_raw_n = 1'b1;
+    path_expect_block0("front-end reset alone", 1, 1'b1, drops_before, lost_before);
+
+    // overlapping resets, the core released first
+    repeat (64 * 8 + $urandom_range(16, 400)) @(posedge wr_clk);
+    if (core_asserted_first) begin
+      path_rst_raw_n = 1'b0;
+      #($urandom_range(1, 4 * wr_half_ps));
+      path_fe_rst_raw_n = 1'b0;
+    end else begin
+      path_fe_rst_raw_n = 1'b0;
+      #($urandom_range(1, 4 * wr_half_ps));
+      path_rst_raw_n = 1'b0;
+    end
+    repeat ($urandom_range(2, 6)) @(posedge wr_clk);
+    drops_before = path_drops;
+    lost_before  = path_lost;
+    path_release_core_first($urandom_range(0, 30));
+    path_expect_block0(
+        core_asserted_first ? "core reset, then front-end reset" :
+                           "front-end reset, then core reset",
+        0, 1'b0, drops_before, lost_before);
+
+    // leave both in reset for the next clocks
+    path_rst_raw_n = 1'b0;
+    path_fe_rst_raw_n = 1'b0;
+    repeat (4) @(posedge wr_clk);
+    wait_read_cycles(4);
+  endtask
+
   // Watchdog
   longint unsigned rd_cycles = 0;
 
@@ -630,13 +983,25 @@ module tb_crossing;
   int unsigned interval;
 
   initial begin
-    // Assert every reset with an edge, then release them together.
+    // Assert every reset with an edge, then release them together. A flop
+    // behind the path's two reset synchronizers may see no reset edge from
+    // random initial state and clear only at the first clock edge, so
+    // assertions start after a few edges of both clocks.
+    $assertoff;
     #1;
-    wr_rst_raw_n  = 1'b0;
-    rd_rst_raw_n  = 1'b0;
-    src_rst_raw_n = 1'b0;
-    dst_rst_raw_n = 1'b0;
-    #100_000;
+    wr_rst_raw_n      = 1'b0;
+    rd_rst_raw_n      = 1'b0;
+    src_rst_raw_n     = 1'b0;
+    dst_rst_raw_n     = 1'b0;
+    path_rst_raw_n    = 1'b0;
+    path_fe_rst_raw_n = 1'b0;
+    fork
+      repeat (3) @(posedge wr_clk);
+      repeat (3) @(posedge rd_clk);
+    join
+    #1;
+    $asserton;
+    #50_000;
     wr_rst_raw_n  = 1'b1;
     rd_rst_raw_n  = 1'b1;
     src_rst_raw_n = 1'b1;
@@ -739,12 +1104,39 @@ module tb_crossing;
       fail($sformatf("handshake delivered only %0d transfers", delivered));
     end
 
+    // Sample 0 through the front-end path, from nominal clocks to equal ones
+    for (int i = 0; i < 12; i++) begin
+      if (i == 0) begin
+        rd_half = 1_042;
+        wr_half = 12_207;
+      end else begin
+        rd_half = $urandom_range(700, 1_600);
+        case (i % 3)
+          0: wr_half = rd_half;
+          1: wr_half = $urandom_range(rd_half, 2 * rd_half);
+          default: wr_half = $urandom_range(2 * rd_half, 16 * rd_half);
+        endcase
+      end
+      $display("[%0t] front-end path: write period %0d ps, read period %0d ps", $time, 2 * wr_half,
+               2 * rd_half);
+      set_clocks(wr_half, rd_half);
+      path_enable = 1'b1;
+      path_round(i % 2 == 0);
+    end
+    path_enable = 1'b0;
+    // Word 0 is pushed at edge FirstSampleEdge + 8 at the earliest.
+    if (path_run_edge_worst > FirstSampleEdge + 8) begin
+      fail($sformatf("crossing writer started at edge %0d, after word 0", path_run_edge_worst));
+    end
+
     $display(
         "crossing: %0d accepted, %0d read, %0d dropped (%0d on full), %0d lost at %0d restarts",
         accepted_words, read_words, dropped_words, dropped_full, lost_at_restart, restarts);
     $display("crossing: %0d words timed in steady traffic, %0d to %0d read cycles",
              latency_checked, total_min_cycles, total_max_cycles);
     $display("handshake: %0d delivered, %0d lost at resets", delivered, lost_transfers);
+    $display("front-end path: %0d ring words checked, writer running by edge %0d at the latest",
+             path_words, path_run_edge_worst);
     if (latency_checked == 0) begin
       fail("no latency measured");
     end
