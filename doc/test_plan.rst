@@ -508,7 +508,16 @@ into ``mgb_ingest`` and ``mgb_correlator``.
 Proof           Design under proof            Abstractions and assumptions
 ==============  ============================  ==============================================
 mgb_cdc_fifo    ``mgb_cdc_fifo`` at depth 4   Clocks and raw resets are free. The data is the
-                with its synchronizers        writer's sequence number modulo 8.
+                with its synchronizers, and   writer's sequence number modulo 8 since it
+                (start) ``mgb_cdc_restart``   started running, and a flag set by any word
+                alone                         offered before that since the write reset. The
+                                              first word comes at a free time after the write
+                                              reset, and when the writer was released after
+                                              the reader it is assumed to run by then. The
+                                              start task proves that assumption with the
+                                              first word at the engine's first sample edge
+                                              and a write clock no faster than the read clock
+                                              (a read edge between any two write edges).
 mgb_ingest      ``mgb_ingest`` with the       Both domains run on one clock, because the
                 crossing at depth 4 and the   crossing has its own proof. A stand-in for the
                 event queue                   timebase counts accepted samples and may skip up
@@ -547,6 +556,10 @@ Property                                          Proof           SVA (``dv/sva`
 ================================================  ==============  ============================
 Every word the reader takes is the next one the   mgb_cdc_fifo    none, ``tb_crossing``
 writer stored since both last started                             checks it
+When the front end was released after the core,   mgb_cdc_fifo    ``word_not_early_a`` for a
+no word is offered before the crossing runs, so   (prove,         front-end reset alone;
+the reader's first word is word 0 of the count    start)          ``tb_crossing`` checks all
+                                                                  cases
 A ready block had all 64 of its words written     mgb_ingest      ``ready_complete_a``
 into its own slot, and no other word went there
 before the correlator took it
@@ -601,12 +614,16 @@ file):
 ==============  ============  ================  =======  ===============================
 Proof           Task          Engine            Depth    Result
 ==============  ============  ================  =======  ===============================
-mgb_cdc_fifo    prove         abc pdr           none     pass in 183 s
-mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 2 s
-mgb_cdc_fifo    cover         smtbmc bitwuzla   80       pass in 59 s, a drop at step 31,
-                                                         three words read at 44, a word
-                                                         read after a second restart at
-                                                         65
+mgb_cdc_fifo    prove         abc pdr           none     pass in 108 s
+mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 3 s
+mgb_cdc_fifo    cover         smtbmc bitwuzla   80       pass in 114 s, a drop at step
+                                                         31, three words read after a
+                                                         write reset at 44, a word read
+                                                         after a second restart at 65
+mgb_cdc_fifo    start         abc pdr           none     pass in 11 s
+mgb_cdc_fifo    startcover    smtbmc bitwuzla   100      pass in 55 s, the first word
+                                                         edge with both sides running at
+                                                         step 78
 mgb_ingest      reported      smtbmc bitwuzla   21       pass in 206 s: a passed-over
                                                          block and words after its event
 mgb_ingest      bmc           smtbmc bitwuzla   21       pass in 105 s: slot ownership,
