@@ -319,9 +319,11 @@ Front-end reset
 ---------------
 
 A front-end reset alone restarts the sample index at zero. The core marks
-the block that was being filled as lost, and then handles a restart marker
-in block order: every enabled channel is stopped with its error flag set
-(without a truncated dump), every
+as lost the block of the last word that reached it, unless that word
+completed its block or the block is already lost. Words still in the
+crossing are discarded without a report. The core then handles a restart
+marker in block order: every enabled channel is stopped with its error
+flag set (without a truncated dump), every
 pending commit, host NCO command and loop-mode change is cancelled and
 reported, the measurement-epoch schedule is switched off and reported, an
 event record reports the restart, and the error interrupt is raised. The
