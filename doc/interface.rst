@@ -91,8 +91,8 @@ ignored while ``fe_rst_ni`` is low and at the first 31 ``fe_clk_i`` rising
 edges after it rises, so sample 0 is the first sample presented at the
 32nd rising edge or later. Edges are counted from the first rising edge
 after ``fe_rst_ni`` rises, and ``fe_rst_ni`` must not rise within the
-setup and hold window of a rising edge (the testbenches release it at a
-falling edge). The delay lets the sample crossing restart first. Its
+setup and hold window of a rising edge (the testbenches release it between
+rising edges). The delay lets the sample crossing restart first. Its
 restart takes the two release synchronizers and two round trips of a
 handshake between the clock domains, at most 26 edges when ``fe_clk_i``
 runs as fast as ``clk_i``, so the crossing runs before word 0 is complete
