@@ -182,10 +182,28 @@ host_command_race      host commands racing a commit of the same channel,
 corner_data_bit        data-bit transition inside a coherent interval
 data_bit_interval      the same with 20- and 7-period integrations, counted
                        from consecutive dumps (``cp_data_bit_inside``)
-reset_fe_alone         front-end reset alone in mid-traffic, first access
+reset_fe_alone         front-end reset alone in mid-traffic, first access.
+                       Only the block being filled is lost, with one
+                       block-lost event, and BLOCKS_LOST grows by one
 reset_core_alone       core reset alone in mid-traffic, first access
 fe_reset_pending       front-end reset with commits, commands and the epoch
-                       schedule pending (R6)
+                       schedule pending (R6), one block lost as in
+                       reset_fe_alone
+fe_restart_block0      eight front-end resets alone at 40.96 Msps and
+                       480 MHz, each three cycles long in mid-block, with a
+                       sample at every edge from the first that may take one.
+                       Each loses only the block being filled (one block-lost
+                       event, BLOCKS_LOST up by one, FIFO_DROPS unchanged),
+                       and three start commits and an epoch written for
+                       block 0 of the new count apply and measure there
+power_up_block0        power-up with the core released three core cycles
+                       before the front end and a sample every three core
+                       cycles. Three start commits and an epoch written at
+                       once for block 0 apply and measure there, with no
+                       block lost and no commit refused late
+reset_overlap_block0   both resets in mid-traffic, released three core cycles
+                       apart with the core first and then with the front end
+                       first, each checked as in power_up_block0
 core_reset_traffic     core reset in mid-burst and mid-access (R7)
 quiesce_reset          STOP, IDLE, reset and resume (R7)
 core_reset_pulse       the pulse keeps its settings over a core reset

@@ -18,6 +18,11 @@ module tb_top;
   localparam real FullFeHalfNs = 12.207;
   localparam real FastFeHalfNs = 2.0833;
 
+  // Rising edge of fe_clk_i, counted from the release of fe_rst_ni, that
+  // takes sample 0 when fe_valid_i is high there (interface, "Clocks and
+  // resets"). The front-end models present their first sample at this edge.
+  localparam int unsigned FeFirstSampleEdge = 5;
+
   // ---------------------------------------------------------------- clocks
   real core_half = CoreHalfNs;
   real fe_half = FullFeHalfNs;
@@ -228,6 +233,7 @@ module tb_top;
   `include "tb_top_tests_cn0.svh"
   `include "tb_top_tests_acq_stress.svh"
   `include "tb_top_tests_cover.svh"
+  `include "tb_top_tests_restart.svh"
   `include "tb_top_run.svh"
 
   // ---------------------------------------------------------------- test selection
@@ -242,6 +248,8 @@ module tb_top;
     regs.test_name = test_name;
     mem = new(axi, 32'h5678);
     model = new();
+    u_fe_full.release_cycles = FeFirstSampleEdge - 1;
+    u_fe_fast.release_cycles = FeFirstSampleEdge - 1;
     fe_handle = u_fe_full.handle;
     fork
       mem.run();

@@ -68,6 +68,9 @@ task automatic run_test(string name);
     "acq_dump_slow_axi": test_acq_dump_slow_axi();
     "acq_noise_lags": test_acq_noise_lags();
     "acq_segment_start_race": test_acq_segment_start_race();
+    "fe_restart_block0": test_fe_restart_block0();
+    "power_up_block0": test_power_up_block0();
+    "reset_overlap_block0": test_reset_overlap_block0();
     "acq_capture_restart", "data_bit_interval": run_cover_test(name);
     default: begin
       bit found;

@@ -203,7 +203,8 @@ endtask
 // ---------------------------------------------------------------- resets
 task automatic test_reset_fe_alone();
   /*verilator no_inline_task*/
-  longint unsigned done;
+  longint unsigned done, lost_before;
+  int unsigned from;
   bit [31:0] lo;
   select_front_end(1'b1);
   add_ca_sats(4);
@@ -213,9 +214,11 @@ task automatic test_reset_fe_alone();
   // a front-end reset mid-traffic, samples offered from its first cycle
   u_fe_fast.reset_valid = 1'b1;
   allow_lost(model_epoch, last_block_done, last_block_done + 20);
-  allow_lost(model_epoch + 1, 0, 1);
+  from = seen_events.size();
+  read_counter(RegBlocksLost, lost_before);
   fe_reset(300.0);
   run_time(30000.0);
+  check_restart_one_lost(from, lost_before, "front-end reset");
   expect_true(irq_seen[IrqFrontEndRestart], "FE_RESTART interrupt not seen");
   reg_read(RegChanErrorLo, lo);
   expect_true(lo[3:0] == 4'hf, $sformatf("CHAN_ERROR_LO %08h after the front-end reset", lo));
@@ -245,7 +248,8 @@ endtask
 // R6: front-end reset with commits, commands and the epoch schedule pending
 task automatic test_fe_reset_pending();
   /*verilator no_inline_task*/
-  longint unsigned done;
+  longint unsigned done, lost_before;
+  int unsigned from;
   bit [31:0] lo;
   select_front_end(1'b1);
   add_ca_sats(6);
@@ -261,9 +265,11 @@ task automatic test_fe_reset_pending();
   set_epochs(1'b1, 512 * (done + 300) + 5, 4096);
   run_blocks(2);
   allow_lost(model_epoch, last_block_done, last_block_done + 20);
-  allow_lost(model_epoch + 1, 0, 1);
+  from = seen_events.size();
+  read_counter(RegBlocksLost, lost_before);
   fe_reset(200.0);
   run_time(20000.0);
+  check_restart_one_lost(from, lost_before, "front-end reset with requests pending");
   reg_read(RegCommitStatus, lo);
   expect_true(lo[7:0] == 0, $sformatf("%0d commit entries in use after the front-end reset", lo[7:0]));
   reg_read(RegChanErrorLo, lo);

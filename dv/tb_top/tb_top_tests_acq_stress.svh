@@ -441,7 +441,8 @@ task automatic test_acq_dump_resets();
   byte unsigned image[];
   bit [31:0] first, value, status, lo;
   int events_before, missing;
-  int unsigned tries, aw_at_reset, bus_events_at_reset;
+  int unsigned tries, aw_at_reset, bus_events_at_reset, from;
+  longint unsigned lost_before;
 
   stress_tracking_bring_up(4);
   acq_watchdog(64'd10_000_000);
@@ -468,7 +469,8 @@ task automatic test_acq_dump_resets();
   note($sformatf("front-end reset with %0d records of the dump written",
                  (value + dump_ring_size - first) % dump_ring_size));
   allow_lost(model_epoch, last_block_done, last_block_done + 20);
-  allow_lost(model_epoch + 1, 0, 1);
+  from = seen_events.size();
+  read_counter(RegBlocksLost, lost_before);
   fe_reset(300.0);
   dump_wait_end(events_before, "dump across a front-end restart", status);
   expect_true(status[AcqSnapshotValidBit], $sformatf("status %08h after the dump", status));
@@ -481,6 +483,7 @@ task automatic test_acq_dump_resets();
   void'(mem.set_latency(1, 64));
   mem.aw_ready_percent = 100;
   run_time(30000.0);
+  check_restart_one_lost(from, lost_before, "front-end reset during a dump");
   reg_read(RegChanErrorLo, lo);
   expect_true(lo[3:0] == 4'hf, $sformatf("CHAN_ERROR_LO %08h after the front-end reset", lo));
   reg_write(RegChanErrorLo, lo);
