@@ -430,6 +430,21 @@ acq_capture_restart    a front-end reset while a capture is armed and while
                        capture-cancelled event with the front-end flag, the
                        FE_RESTART interrupt and START refused, and a capture
                        after them completes
+acq_capture_shifts     a capture at every shift ``k`` from 0 to 7, on random
+                       samples at ``D`` = 1 and on a strong tone in noise at
+                       a ``D`` that lets ``S / 2^k`` reach the clamp. Every
+                       point of each dumped snapshot is compared with the
+                       NumPy model, and the tone's samples must give another
+                       snapshot at ``k - 1`` and ``k + 1``
+acq_capture_stopped    a capture armed under STOP two blocks ahead at ``D`` =
+                       1 completes 16 blocks after ``B`` (outcome 1 and
+                       SNAPSHOT_VALID) while blocks are lost to busy slots,
+                       IDLE follows, and its dump matches the model
+acq_capture_slot_busy  32 channels at the 240 MHz front end, so the
+                       correlator falls behind and blocks are lost to busy
+                       ring slots without STOP. A capture across at least
+                       four such blocks completes and its dump matches the
+                       model
 acq_segment_refused    START with SEGMENT set refused with ``G`` zero, with
                        two codes or none, with code 0 on a memory code of
                        2,047 chips or on an LFSR code, and with ``Q`` at the

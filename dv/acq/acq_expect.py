@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Expected search results for a snapshot that the top-level testbench fed to the engine."""
+"""Expected search results, or the captured snapshot, for samples that the top-level testbench fed to the engine."""
 
 import argparse
 import sys
@@ -194,8 +194,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", help="settings, codes and samples written by the testbench")
     parser.add_argument("result", help="one line per code: index, count, overflow, floor, peaks")
+    parser.add_argument("--snapshot", action="store_true",
+                        help="write the 8,192 captured points instead, I code in the upper four bits, "
+                             "two hex digits a point and 32 points a line")
     args = parser.parse_args()
     settings, codes, code_i, code_q = read_case(args.case)
+    if args.snapshot:
+        snap_i, snap_q = snapshot(settings, code_i, code_q)
+        packed = ((snap_i & 15) << 4) | (snap_q & 15)
+        with open(args.result, "w") as out:
+            for row in range(0, len(packed), 32):
+                out.write("".join(f"{int(v):02x}" for v in packed[row:row + 32]) + "\n")
+        return 0
     if settings.get("segments", 0):
         results = search_segments(settings, codes, code_i, code_q)
     else:

@@ -71,6 +71,9 @@ task automatic run_test(string name);
     "fe_restart_block0": test_fe_restart_block0();
     "power_up_block0": test_power_up_block0();
     "reset_overlap_block0": test_reset_overlap_block0();
+    "acq_capture_shifts": test_acq_capture_shifts();
+    "acq_capture_stopped": test_acq_capture_stopped();
+    "acq_capture_slot_busy": test_acq_capture_slot_busy();
     "acq_capture_restart", "data_bit_interval": run_cover_test(name);
     default: begin
       bit found;
