@@ -440,7 +440,8 @@ acq_capture_stopped    a capture armed under STOP two blocks ahead at ``D`` =
                        1 completes 16 blocks after ``B`` (outcome 1 and
                        SNAPSHOT_VALID) while blocks are lost to busy slots,
                        IDLE follows, and its dump matches the model
-acq_capture_slot_busy  32 channels at the 240 MHz front end, so the
+acq_capture_slot_busy  32 channels at the 240 MHz front end, a sample rate
+                       above the one the interface allows for them, so the
                        correlator falls behind and blocks are lost to busy
                        ring slots without STOP. A capture across at least
                        four such blocks completes and its dump matches the

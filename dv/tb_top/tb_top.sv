@@ -21,7 +21,7 @@ module tb_top;
   // Rising edge of fe_clk_i, counted from the release of fe_rst_ni, that
   // takes sample 0 when fe_valid_i is high there (interface, "Clocks and
   // resets"). The front-end models present their first sample at this edge.
-  localparam int unsigned FeFirstSampleEdge = 5;
+  localparam int unsigned FeFirstSampleEdge = 32;
 
   // ---------------------------------------------------------------- clocks
   real core_half = CoreHalfNs;

@@ -224,8 +224,11 @@ endtask
 
 // Channels whose visits take longer than a block at the fast front end's
 // rate, so the correlator falls behind and blocks find their ring slot busy
-// without STOP. A capture across them must still complete with the
-// snapshot of every sample.
+// without STOP. A block lasts 1,024 core cycles, below the progress bound of
+// 32 channels, so the rate is above the interface's allowed sample rate for
+// them, and only that can lose a block to a busy slot without STOP. The
+// words still come 16 core cycles apart, as the capture needs, and a
+// capture across the lost blocks must complete with every sample.
 task automatic test_acq_capture_slot_busy();
   /*verilator no_inline_task*/
   int unsigned channels = 32;

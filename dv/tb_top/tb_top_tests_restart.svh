@@ -257,10 +257,11 @@ endtask
 // ---------------------------------------------------------------- both resets
 // Both resets asserted (already, at power-up), then released in the given
 // order. A front-end reset that overlaps a core reset is not reported. With
-// the core released first, three core cycles ahead of the front end, block 0
-// is the first block processed. With the front end released first, the
-// core follows inside block 1, so the first word 0 that it sees is that of
-// block 2, and the words before it are discarded without a report.
+// the core released first, three core cycles ahead of the front end (at its
+// next falling edge), block 0 is the first block processed. With the front
+// end released first, the core follows inside block 1, so the first word 0
+// that it sees is that of block 2, and the words before it are discarded
+// without a report.
 task automatic both_resets(bit core_first, bit assert_now, string what);
   /*verilator no_inline_task*/
   if (assert_now) begin
@@ -275,6 +276,7 @@ task automatic both_resets(bit core_first, bit assert_now, string what);
     first_prepare(0);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
+    @(negedge fe_clk);
     fe_rst_n = 1'b1;
   end else begin
     @(negedge fe_clk);
@@ -301,10 +303,10 @@ task automatic both_resets(bit core_first, bit assert_now, string what);
   reg_write(RegIrqEnable, 32'h7fff_ffff);
 endtask
 
-// No block lost or reported and nothing dropped since the core reset. The
-// interface does not say whether words that a core released after the front
-// end never sees count in FIFO_DROPS, so that case only prints it.
-task automatic check_no_loss(int unsigned from, bit drops_known, string what);
+// No block lost or reported and no word counted as dropped since the core
+// reset. Words that a core still in reset never sees are discarded without
+// a count.
+task automatic check_no_loss(int unsigned from, string what);
   /*verilator no_inline_task*/
   int unsigned lost, restarts;
   string text;
@@ -315,8 +317,7 @@ task automatic check_no_loss(int unsigned from, bit drops_known, string what);
   read_counter(RegBlocksLost, value);
   expect_true(value == 0, $sformatf("%s: BLOCKS_LOST %0d, expected 0", what, value));
   read_counter(RegFifoDrops, value);
-  if (drops_known) expect_true(value == 0, $sformatf("%s: FIFO_DROPS %0d, expected 0", what, value));
-  else note($sformatf("%s: FIFO_DROPS %0d", what, value));
+  expect_true(value == 0, $sformatf("%s: FIFO_DROPS %0d, expected 0", what, value));
   check_sample_index(what);
 endtask
 
@@ -331,7 +332,7 @@ task automatic test_power_up_block0();
   core_cycles(20);
   both_resets(1'b1, 1'b0, "power-up");
   run_time(40 * 512 * 2.0 * TripleFeHalfNs);
-  check_no_loss(0, 1'b1, "power-up");
+  check_no_loss(0, "power-up");
   first_records(0, "power-up");
   finish_stream();
 endtask
@@ -356,7 +357,7 @@ task automatic test_reset_overlap_block0();
     seen_meas.delete();
     both_resets(order == 0, 1'b1, what);
     run_time(40 * 512 * 2.0 * TripleFeHalfNs);
-    check_no_loss(from, order == 0, what);
+    check_no_loss(from, what);
     first_records(from, what);
   end
   finish_stream();
