@@ -178,7 +178,7 @@ endtask
 // samples from the first edge that may take one
 task automatic restart_at_block0(int round, int unsigned offset);
   /*verilator no_inline_task*/
-  longint unsigned lost_before, drops_before, lost_after, drops_after, old_block, target;
+  longint unsigned lost_before, drops_before, lost_after, drops_after, old_block, target, done;
   int unsigned epoch_old, from, lost, restarts, tries;
   realtime first_edge;
   real phase;
@@ -221,6 +221,13 @@ task automatic restart_at_block0(int round, int unsigned offset);
   first_prepare(0);
   first_writes(epoch_old + 1, what);
 
+  // BLOCK_INDEX names the old count's last block until block 0 of the new
+  // count is done, and the service would file that under the new count. So
+  // the service waits until block 0 is done and block 1 still fills.
+  wait_samples(512 + 256);
+  read_block_index(done);
+  expect_true(done == 0, $sformatf("%s: BLOCK_INDEX %0d with block 1 of the new count filling, expected 0", what,
+                                   done));
   run_time(8 * 12500.0);
   check_sample_index(what);
   text = block_event_text(from, lost, restarts);
