@@ -194,8 +194,9 @@ fe_restart_block0      eight front-end resets alone at 40.96 Msps and
                        sample at every edge from the first that may take one.
                        Each loses only the block being filled (one block-lost
                        event, BLOCKS_LOST up by one, FIFO_DROPS unchanged),
-                       and three start commits and an epoch written for
-                       block 0 of the new count apply and measure there
+                       BLOCK_INDEX reads 0 while block 1 of the new count
+                       fills, and three start commits and an epoch written
+                       for block 0 apply and measure there
 power_up_block0        power-up with the core released three core cycles
                        before the front end and a sample every three core
                        cycles. Three start commits and an epoch written at
