@@ -183,11 +183,12 @@ corner_data_bit        data-bit transition inside a coherent interval
 data_bit_interval      the same with 20- and 7-period integrations, counted
                        from consecutive dumps (``cp_data_bit_inside``)
 reset_fe_alone         front-end reset alone in mid-traffic, first access.
-                       Only the block being filled is lost, with one
-                       block-lost event, and BLOCKS_LOST grows by one
+                       At most the old count's last block is lost, none of
+                       the new count, and BLOCKS_LOST grows by the
+                       block-lost events
 reset_core_alone       core reset alone in mid-traffic, first access
 fe_reset_pending       front-end reset with commits, commands and the epoch
-                       schedule pending (R6), one block lost as in
+                       schedule pending (R6), blocks lost as in
                        reset_fe_alone
 fe_restart_block0      eight front-end resets alone at 40.96 Msps and
                        480 MHz, each three cycles long in mid-block, with a

@@ -483,7 +483,7 @@ task automatic test_acq_dump_resets();
   void'(mem.set_latency(1, 64));
   mem.aw_ready_percent = 100;
   run_time(30000.0);
-  check_restart_one_lost(from, lost_before, "front-end reset during a dump");
+  check_restart_losses(from, lost_before, "front-end reset during a dump");
   reg_read(RegChanErrorLo, lo);
   expect_true(lo[3:0] == 4'hf, $sformatf("CHAN_ERROR_LO %08h after the front-end reset", lo));
   reg_write(RegChanErrorLo, lo);

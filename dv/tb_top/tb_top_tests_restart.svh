@@ -129,10 +129,12 @@ function automatic string block_event_text(int unsigned from, output int unsigne
   return text.len() == 0 ? " none" : text;
 endfunction
 
-// A front-end restart seen from events index from on: exactly one block-lost
-// event, for the block of the old count that was being filled, then the
-// restart event and no loss in the new count, and BLOCKS_LOST grown by one
-task automatic check_restart_one_lost(int unsigned from, longint unsigned lost_before, string what);
+// A front-end restart seen from events index from on: at most one block-lost
+// event before the restart event, none after it, and BLOCKS_LOST grown by
+// exactly those events. The old count loses the block of the last word that
+// reached the core, unless that word completed its block (specification,
+// "Front-end reset"), which a reset in the first words of a block can meet.
+task automatic check_restart_losses(int unsigned from, longint unsigned lost_before, string what);
   /*verilator no_inline_task*/
   int unsigned old_lost = 0;
   int unsigned new_lost = 0;
@@ -149,10 +151,12 @@ task automatic check_restart_one_lost(int unsigned from, longint unsigned lost_b
   text = block_event_text(from, all_lost, all_restarts);
   read_counter(RegBlocksLost, lost_after);
   note($sformatf("%s: block events%s, BLOCKS_LOST grew by %0d", what, text, lost_after - lost_before));
-  expect_true(restarts == 1 && old_lost == 1 && new_lost == 0,
-              $sformatf("%s: block events%s, expected one lost block of the old count and the restart", what, text));
-  expect_true(lost_after == lost_before + 1, $sformatf("%s: BLOCKS_LOST grew by %0d, expected 1", what,
-                                                       lost_after - lost_before));
+  expect_true(restarts == 1 && old_lost <= 1 && new_lost == 0,
+              $sformatf("%s: block events%s, expected at most one lost block of the old count, then the restart",
+                        what, text));
+  expect_true(lost_after == lost_before + old_lost,
+              $sformatf("%s: BLOCKS_LOST grew by %0d with %0d block-lost events", what, lost_after - lost_before,
+                        old_lost));
 endtask
 
 task automatic check_sample_index(string what);
