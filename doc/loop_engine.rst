@@ -286,7 +286,7 @@ after it). On seeds 22, 1, 2 and 3 (120 runs) the PLL lock flag was clear
 only in the first updates after the switch, whose loop-init clears it:
 its last clear measurement came at most 87 ms after the switch with the
 second-order PLL and 232 ms with the third-order one (95% within 16 and
-46 ms), and from 300 ms after the switch to the end it was set in every
+46 ms), and from 250 ms after the switch to the end it was set in every
 measurement. Bit sync came 168 to 440 ms after the switch with the
 second-order PLL and 168 to 488 ms with the third-order one. The sweep
 prints both figures for each run (``unlocked_after_switch``,

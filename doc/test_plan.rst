@@ -303,11 +303,10 @@ third-order PLL (``o`` 2 or 3) and a code start of -0.5, 0 and +0.5 chip
 and +250 Hz at 40 dB-Hz with data bits, on the pull-in profile. A PLL lock
 that lasts 100 ms must start within 1 s (second order) or 2.5 s (third
 order). Software then commits the channel to the tracking profile, and the
-channel must report PLL lock again within 300 ms, and from 300 ms on hold
+channel must report PLL lock again within 250 ms, and from 250 ms on hold
 it on every measurement, track the truth, report bit sync and decode the
 data bits. The loop-init of the switch restarts the lock filter from zero,
-so the flag can drop while the filter settles, which the specification
-leaves open.
+so the flag can drop in the first updates after the switch.
 
 Jitter
 ------

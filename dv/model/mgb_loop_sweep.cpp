@@ -311,7 +311,7 @@ int run_pull(bool third, double cerr, unsigned seed) {
         if (!lock) unlocked_last[c] = r.beat[1];
         if (((r.beat[6] >> 18) & 1) && sync_at[c] == ~0ull) sync_at[c] = r.beat[1];
       }
-      if (switched[c] && r.beat[1] >= 512 * (switch_block[c] + 1200)) {
+      if (switched[c] && r.beat[1] >= 512 * (switch_block[c] + 4 * 250)) {
         const Truth t = truth(fe, c, long(r.beat[1]));
         held[c] = held[c] && lock;
         worst_phase[c] = std::max(worst_phase[c], std::fabs(phase_error(t, r)));

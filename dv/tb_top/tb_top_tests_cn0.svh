@@ -512,6 +512,11 @@ typedef struct {
 localparam int ProfilePullThird = 7;
 localparam int ProfileTrackThird = 6;
 
+// The lock flag must be set again within this time of the switch to the
+// tracking profile (loop engine specification, "Pull-in from an acquisition
+// estimate"), in blocks of 0.25 ms at 2.048 Msps
+localparam int RelockBlocks = 4 * 250;
+
 // Channel state of the sweep, indexed by channel
 longint unsigned pull_start;
 longint unsigned pull_lock_from[MaxChannels];
@@ -602,9 +607,9 @@ task automatic run_pull_sweep(pull_case_t cases[$], real cn0 = 40.0);
         pull_switched[c] = 1'b1;
       end
     end
-    // the lock checks of a switched channel start 300 ms after its switch
+    // the lock checks of a switched channel start 250 ms after its switch
     foreach (cases[k]) begin
-      if (pull_switched[k] && meas_channel_sat[k] < 0 && last_block_done > pull_switch_block[k] + 1200)
+      if (pull_switched[k] && meas_channel_sat[k] < 0 && last_block_done > pull_switch_block[k] + RelockBlocks)
         watch_lock(k, k);
       if (pull_switched[k] ? last_block_done < pull_switch_block[k] + 4 * 1300 :
                              last_block_done < target + 4 * (pull_bound_ms(cases[k]) + 150))
@@ -622,28 +627,39 @@ endfunction
 
 // After the switch the loop-init clears the lock flag, and the lock filter
 // starts again from zero, so the flag can drop while it settles. The
-// channel must report PLL lock again within 300 ms and hold it on every
-// measurement from 300 ms on, where its phase is checked against the truth.
+// channel must report PLL lock again within 250 ms and hold it on every
+// measurement from 250 ms on, where its phase is checked against the truth.
 function automatic void check_pull_case(int c, pull_case_t sweep);
   bit held = 1'b1;
   mgb_record_t last;
   bit have_last = 1'b0;
   longint unsigned relock_at = '1;
+  longint unsigned dropped_at = '1;
+  longint unsigned clear_last = '1;
+  int clear_count = 0;
   real lock_ms = pull_lock_at[c] == '1 ? -1.0 : real'(pull_lock_at[c] - pull_start) / 2048.0;
-  real relock_ms;
+  real relock_ms, dropped_ms;
   if (pull_switched[c])
     foreach (meas_kept[k]) begin
       mgb_record_t m = meas_kept[k];
       if (int'(m.header.channel) != c || m.beat1 < 512 * pull_switch_block[c]) continue;
       if (relock_at == '1 && status_pll_lock(m)) relock_at = m.beat1;
-      if (m.beat1 < 512 * (pull_switch_block[c] + 1200)) continue;
+      if (!status_pll_lock(m)) begin
+        clear_count++;
+        clear_last = m.beat1;
+      end
+      if (m.beat1 < 512 * (pull_switch_block[c] + RelockBlocks)) continue;
+      if (dropped_at == '1 && !status_pll_lock(m)) dropped_at = m.beat1;
       held &= status_pll_lock(m);
       last = m;
       have_last = 1'b1;
     end
   relock_ms = relock_at == '1 ? -1.0 : real'(relock_at - 512 * pull_switch_block[c]) / 2048.0;
-  $display("PULL channel=%0d order=%0d freq_error=%0.1f code_error=%0.2f lock_ms=%0.1f bound_ms=%0d relock_ms=%0.1f held=%0d",
-           c, sweep.third ? 3 : 2, sweep.ferr, sweep.cerr, lock_ms, pull_bound_ms(sweep), relock_ms, held);
+  dropped_ms = dropped_at == '1 ? -1.0 : real'(dropped_at - 512 * pull_switch_block[c]) / 2048.0;
+  $display({"PULL channel=%0d order=%0d freq_error=%0.1f code_error=%0.2f lock_ms=%0.1f bound_ms=%0d relock_ms=%0.1f ",
+            "held=%0d unlocked_after_switch=%0d last_unlocked_ms=%0.1f first_unlocked_after_250_ms=%0.1f"},
+           c, sweep.third ? 3 : 2, sweep.ferr, sweep.cerr, lock_ms, pull_bound_ms(sweep), relock_ms, held, clear_count,
+           clear_last == '1 ? -1.0 : real'(clear_last - 512 * pull_switch_block[c]) / 2048.0, dropped_ms);
   if (!pull_switched[c]) begin
     fail($sformatf("channel %0d: no PLL lock lasting 100 ms (%0.0f Hz, %0.2f chip, order %0d)", c, sweep.ferr,
                    sweep.cerr, sweep.third ? 3 : 2));
@@ -652,12 +668,13 @@ function automatic void check_pull_case(int c, pull_case_t sweep);
   if (lock_ms > pull_bound_ms(sweep))
     fail($sformatf("channel %0d: PLL lock after %0.1f ms, the bound is %0d ms (%0.0f Hz, %0.2f chip, order %0d)", c,
                    lock_ms, pull_bound_ms(sweep), sweep.ferr, sweep.cerr, sweep.third ? 3 : 2));
-  expect_true(have_last, $sformatf("channel %0d: no measurement 300 ms after its switch", c));
-  expect_true(relock_at != '1 && relock_at < 512 * (pull_switch_block[c] + 1200),
-              $sformatf("channel %0d: PLL lock reported %0.1f ms after the switch, past 300 ms", c, relock_ms));
-  expect_true(held, $sformatf("channel %0d: PLL lock lost on the tracking profile", c));
+  expect_true(have_last, $sformatf("channel %0d: no measurement 250 ms after its switch", c));
+  expect_true(relock_at != '1 && relock_at < 512 * (pull_switch_block[c] + RelockBlocks),
+              $sformatf("channel %0d: PLL lock reported %0.1f ms after the switch, past 250 ms", c, relock_ms));
+  expect_true(held, $sformatf("channel %0d: PLL lock clear %0.1f ms after the switch to the tracking profile", c,
+                              dropped_ms));
   expect_true(have_last && status_bit_sync(last), $sformatf("channel %0d: no bit sync on the tracking profile", c));
-  check_bits_between(c, c, 512 * (pull_switch_block[c] + 1200), '1);
+  check_bits_between(c, c, 512 * (pull_switch_block[c] + RelockBlocks), '1);
 endfunction
 
 // Short set for CI: both PLL orders from both edges of the half bin and of
