@@ -53,9 +53,11 @@
 #         window, by NumPy on the specified arithmetic (CN0_ARGS adds options).
 # pull-in-study  Pull-in of the FLL-assisted PLL from acquisition-grade
 #         starts with data bits, in floating point (PULL_IN_ARGS adds options).
-# jitter  The top-level jitter test at full length, outside CI (ten minutes
-#         or more): PLL and DLL thermal-noise jitter at 45 dB-Hz against
-#         theory, with the statistical error of each estimate.
+# jitter  The top-level jitter tests at full length, outside CI (ten minutes
+#         or more each): PLL and DLL thermal-noise jitter at 45 dB-Hz against
+#         theory, with the statistical error of each estimate, at the
+#         Dopplers of the test jitter and at carrier offsets of 0, +3, -3,
+#         +12 and -12 Hz (jitter_offset_*, PLL checked, DLL reported).
 # cn0-sweep  Top-level C/N0 estimates at 30 to 50 dB-Hz for every
 #         integration length, static and dynamic Doppler, eight windows of
 #         32 updates each against the specification's bound, outside CI.
@@ -207,9 +209,11 @@ run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
+JITTER_TESTS := jitter $(foreach o,0 p3 m3 p12 m12,jitter_offset_$(o))
+
 jitter:
 	$(MAKE) --no-print-directory build-tb_top
-	$(MAKE) --no-print-directory run-tb_top TESTS=jitter
+	$(MAKE) --no-print-directory run-tb_top TESTS="$(JITTER_TESTS)"
 
 CN0_SWEEP := $(foreach p,1 2 4 5 10 20,cn0_sweep_$(p) cn0_sweep_$(p)d)
 PULL_IN_SWEEP := $(foreach o,2 3,$(foreach c,n z p,pull_in_sweep_$(o)$(c)))

@@ -258,6 +258,9 @@ loss_of_lock           signal removed: both lock flags clear and C/N0 falls
                        below 35 dB-Hz within 300 ms, the other channel holds
 jitter_short           the jitter setup for 0.2 s after settling, lock and
                        bit-exactness only
+jitter_low_short       eight satellites at carrier offsets of 0, +3, -3, +12,
+                       -12, 0, +3 and -3 Hz, 0.3 s to settle and 1.2 s
+                       measured: pooled PLL jitter within 20 % of theory
 cn0_short              one channel each at 30, 35, 40, 45 and 50 dB-Hz with 2,
                        10, 5, 4 and 1 periods, static and dynamic Doppler
                        alternating, against the C/N0 bound below
@@ -337,7 +340,32 @@ DLL code jitter    0.003194 chip         0.002870 chip         1.113  3.6 %
 =================  ====================  ====================  =====  ===========
 
 Both figures were measured by ``make jitter`` (64,000 samples each, about
-16 minutes on a loaded machine). The 40.96 Msps latency tests measure a
+16 minutes on a loaded machine).
+
+A carrier offset near zero needs runs of its own, because the carrier
+phase then stays on one part of the carrier table for many integrations.
+``make jitter`` also runs ``jitter_offset_0``, ``jitter_offset_p3``,
+``jitter_offset_m3``, ``jitter_offset_p12`` and ``jitter_offset_m12``, the
+same loops with all eight satellites at a carrier offset of 0, +3, -3, +12
+or -12 Hz. The PLL figure must lie within 20 % of theory at every offset,
+with the same limit on its statistical error. The DLL figure is printed but
+not checked there. Near zero Doppler the code keeps one alignment with the
+sample clock for seconds (a C/A period is exactly 2,048 samples at
+2.048 Msps), so the DLL error wanders slowly and 8 s do not bring its
+statistical error below 7 %.
+
+Satellites within a few tens of hertz of each other see a C/A
+cross-correlation that turns too slowly to average out and falls inside
+the PLL's band. With the code phases of the test ``jitter`` it reaches
+-24 dB for some pairs, which is not thermal noise. The offset runs
+therefore place PRNs 3, 8, 11, 16, 20, 24, 28 and 32 at code phases of
+41.3, 755.3, 863.3, 812.3, 55.3, 702.3, 261.3 and 132.3 chips, where every
+pair has the cross-correlation of -1 (out of 1023) for lags within two
+chips of its offset, and the testbench checks this before it starts.
+``jitter_low_short`` is the CI form with the five offsets on the eight
+channels. Pooled over them, its figure has a statistical error of about
+4 %, enough to tell the 3.9 times theory of a loop that follows the steps
+of the table at 3 Hz from the bound of 1.2. The 40.96 Msps latency tests measure a
 worst command time of 21.89 µs after the epoch sample (channel 63,
 ``loop_latency_64``) and a last measurement B response 22.95 µs after it
 (``meas_latency_hw``), both in ``make test``.

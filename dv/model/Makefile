@@ -52,9 +52,17 @@ realign: $(BUILD)/mgb_loop_sweep
 recovery: $(BUILD)/mgb_loop_sweep
 	$(BUILD)/mgb_loop_sweep recovery $(SEED)
 
-# the jitter test's run; SEED 22 is the seed of the top-level bench's front end
+# the runs of the jitter tests: the Dopplers of jitter, then every satellite at each
+# carrier offset of JITTER_OFFSETS (jitter_offset_*); SEED 22 is the seed of the
+# top-level bench's front end
+JITTER_OFFSETS ?= 0 3 -3 12 -12
+
 jitter: $(BUILD)/mgb_loop_sweep
-	$(BUILD)/mgb_loop_sweep jitter $(SEED)
+	@failed=0; \
+	for offset in test $(JITTER_OFFSETS); do \
+	  $(BUILD)/mgb_loop_sweep jitter $(SEED) $$offset || failed=1; \
+	done; \
+	test $$failed -eq 0
 
 # pull-in sweep of the same kind: both PLL orders, code errors of -0.5, 0 and +0.5 chip
 pull-sweep: $(BUILD)/mgb_loop_sweep

@@ -574,16 +574,25 @@ void jitter_estimate(const std::vector<std::vector<double>> &errors, size_t batc
   rel_error = 0.5 * spread / std::sqrt(double(vars.size())) / mean_var;
 }
 
-// PLL and DLL jitter at 45 dB-Hz on eight channels, 2 s to settle and 8 s measured, as
-// the top-level test jitter runs it, against the thermal-noise theory of that test
-int run_jitter(unsigned seed) {
+// PLL and DLL jitter at 45 dB-Hz on eight channels, as the top-level jitter tests run
+// it, against the thermal-noise theory of those tests. With no offsets the channels sit at
+// the Dopplers of the test jitter, 2 s to settle and 8 s measured. Otherwise channel k
+// sits at carrier offset k of the list, taken in turn, and at the code phase that the
+// tests jitter_offset_* and jitter_low_short give it, so that the C/A cross-correlation
+// between these satellites stays at -1 over the lags they see. Near the same frequency
+// it would not average out. At an offset the DLL is only reported.
+int run_jitter(unsigned seed, const std::vector<double> &offsets, long settle_ms, long measure_ms) {
   const int channels = 8;
+  const bool at_offset = !offsets.empty();
   const double jitter_dopplers[8] = {-3500.0, -2700.0, -1900.0, 1600.0, 2400.0, 3200.0, -3100.0, 2000.0};
+  const double clean_phases[8] = {41.3, 755.3, 863.3, 812.3, 55.3, 702.3, 261.3, 132.3};
   const int fe = mgb_fe_create(kFs, seed);
+  std::vector<double> hz(channels);
   for (int k = 0; k < channels; ++k) {
+    hz[k] = at_offset ? offsets[k % offsets.size()] : jitter_dopplers[k];
     mgb_fe_sat_ca(fe, k, kPrns[k]);
-    mgb_fe_sat_signal(fe, k, 45.0, kChipRate, 41.3 + 123.9 * k, 0.1 * k, 0, 20460);
-    mgb_fe_sat_dynamics(fe, k, jitter_dopplers[k], 0.0, 0.0, -1);
+    mgb_fe_sat_signal(fe, k, 45.0, kChipRate, at_offset ? clean_phases[k] : 41.3 + 123.9 * k, 0.1 * k, 0, 20460);
+    mgb_fe_sat_dynamics(fe, k, hz[k], 0.0, 0.0, -1);
   }
   mgb::Model model;
   model.set_option(mgb::kOptLoopEngine, 1);
@@ -609,9 +618,11 @@ int run_jitter(unsigned seed) {
     model.commit(c);
   }
   model.epoch_schedule(true, 512 * (target + 4) + 211, 2048);
-  const uint64_t from = 512 * (target + 8000);
+  const uint64_t settle = uint64_t(4 * settle_ms), measure = uint64_t(4 * measure_ms);
+  const uint64_t from = 512 * (target + settle);
   std::vector<std::vector<double>> phase(channels), code(channels);
-  for (uint64_t b = 0; b < target + 8000 + 32000; ++b) {
+  std::vector<int> unlocked(channels, 0);
+  for (uint64_t b = 0; b < target + settle + measure; ++b) {
     feed_block(fe, model, b);
     model.block(mgb::kBlockReady, b);
     mgb::Record r;
@@ -623,6 +634,7 @@ int run_jitter(unsigned seed) {
       const int c = int((r.beat[0] >> 8) & 63);
       if (c >= channels || r.beat[1] < from) continue;
       const Truth t = truth(fe, c, long(r.beat[1]));
+      unlocked[c] += !((r.beat[6] >> 16) & 1);
       phase[c].push_back(2.0 * M_PI * phase_error(t, r));
       code[c].push_back(code_error(t, r));
     }
@@ -630,16 +642,37 @@ int run_jitter(unsigned seed) {
   const double cn0 = std::pow(10.0, 4.5);
   const double pll_theory = std::sqrt(15.0 / cn0 * (1.0 + 1.0 / (2.0 * 1.0e-3 * cn0)));
   const double dll_theory = std::sqrt(0.5 / (2.0 * cn0) * (1.0 + 2.0 / (1.0e-3 * cn0 * 1.5)));
-  double pll, pll_error, dll, dll_error;
-  size_t pll_n, dll_n;
+  double pll, pll_error, dll = 0.0, dll_error = 1.0;
+  size_t pll_n, dll_n = 0;
   jitter_estimate(phase, 250, pll, pll_error, pll_n);
-  jitter_estimate(code, 2000, dll, dll_error, dll_n);
-  std::printf("JITTER pll_rad=%.5f theory_rad=%.5f ratio=%.3f stat_error=%.3f samples=%zu\n", pll, pll_theory,
-              pll / pll_theory, pll_error, pll_n);
-  std::printf("JITTER dll_chips=%.6f theory_chips=%.6f ratio=%.3f stat_error=%.3f samples=%zu\n", dll, dll_theory,
-              dll / dll_theory, dll_error, dll_n);
-  const bool ok = std::fabs(pll / pll_theory - 1.0) <= 0.2 && std::fabs(dll / dll_theory - 1.0) <= 0.2 &&
-                  pll_error < 0.07 && dll_error < 0.07;
+  const bool dll_measured = measure_ms >= 4000;
+  if (dll_measured) jitter_estimate(code, 2000, dll, dll_error, dll_n);
+  std::string where = "dopplers=test";
+  if (at_offset) {
+    where = "offsets_hz=";
+    for (size_t j = 0; j < offsets.size(); ++j) where += (j ? "," : "") + std::to_string(int(std::lround(offsets[j])));
+  }
+
+  // each channel alone
+  int clear = 0;
+  for (int k = 0; k < channels; ++k) {
+    double sigma, error, mean = 0.0;
+    size_t n;
+    jitter_estimate({phase[k]}, 250, sigma, error, n);
+    for (double e : phase[k]) mean += e;
+    mean /= double(phase[k].size());
+    clear += unlocked[k];
+    std::printf("JITTER_CHANNEL channel=%d hz=%.0f pll_ratio=%.3f stat_error=%.3f mean_rad=%+.3f without_lock=%d\n", k,
+                hz[k], sigma / pll_theory, error, mean, unlocked[k]);
+  }
+  std::printf("JITTER %s pll_rad=%.5f theory_rad=%.5f ratio=%.3f stat_error=%.3f samples=%zu without_lock=%d\n",
+              where.c_str(), pll, pll_theory, pll / pll_theory, pll_error, pll_n, clear);
+  bool ok = std::fabs(pll / pll_theory - 1.0) <= 0.2 && pll_error < 0.07;
+  if (dll_measured) {
+    std::printf("JITTER %s dll_chips=%.6f theory_chips=%.6f ratio=%.3f stat_error=%.3f samples=%zu%s\n", where.c_str(),
+                dll, dll_theory, dll / dll_theory, dll_error, dll_n, at_offset ? " (reported only)" : "");
+    if (!at_offset) ok = ok && std::fabs(dll / dll_theory - 1.0) <= 0.2 && dll_error < 0.07;
+  }
   std::printf("%s\n", ok ? "1 passed, 0 failed" : "0 passed, 1 failed");
   return ok ? 0 : 1;
 }
@@ -648,13 +681,27 @@ int main(int argc, char **argv) {
   if (argc >= 3 && std::string(argv[1]) == "realign")
     return run_realign(std::atoi(argv[2]), argc > 3 ? unsigned(std::atoi(argv[3])) : 1);
   if (argc >= 2 && std::string(argv[1]) == "recovery") return run_recovery(argc > 2 ? unsigned(std::atoi(argv[2])) : 1);
-  if (argc >= 2 && std::string(argv[1]) == "jitter") return run_jitter(argc > 2 ? unsigned(std::atoi(argv[2])) : 1);
+  if (argc >= 2 && std::string(argv[1]) == "jitter") {
+    const unsigned seed = argc > 2 ? unsigned(std::atoi(argv[2])) : 1;
+    std::vector<double> offsets;
+    if (argc > 3 && std::string(argv[3]) != "test") {
+      const std::string list = argv[3];
+      for (size_t at = 0; at <= list.size() && offsets.size() < 8;) {
+        const size_t comma = list.find(',', at);
+        offsets.push_back(std::atof(list.substr(at, comma - at).c_str()));
+        if (comma == std::string::npos) break;
+        at = comma + 1;
+      }
+    }
+    const long settle = argc > 5 ? std::atol(argv[4]) : 2000, measure = argc > 5 ? std::atol(argv[5]) : 8000;
+    return run_jitter(seed, offsets, settle, measure);
+  }
   if (argc >= 4 && std::string(argv[1]) == "pull")
     return run_pull(std::atoi(argv[2]) == 3, std::atof(argv[3]), argc > 4 ? unsigned(std::atoi(argv[4])) : 1);
   if (argc < 3) {
     std::fprintf(stderr, "usage: %s PERIODS DYNAMIC [WINDOWS] [SEED] [TRACE_CHANNEL]\n"
                  "       %s pull ORDER CODE_ERROR [SEED]\n       %s realign PERIODS [SEED]\n       %s recovery [SEED]\n"
-                 "       %s jitter [SEED]\n",
+                 "       %s jitter [SEED [test|OFFSET_HZ[,OFFSET_HZ...] [SETTLE_MS MEASURE_MS]]]\n",
                  argv[0], argv[0], argv[0], argv[0], argv[0]);
     return 2;
   }

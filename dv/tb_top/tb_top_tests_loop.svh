@@ -1370,13 +1370,14 @@ function automatic void take_jitter_records();
 endfunction
 
 // Pooled variance about each channel's mean, and the relative standard error
-// of the standard deviation from batch variances
+// of the standard deviation from batch variances, over the channels from
+// first to last
 function automatic void jitter_estimate(bit code, int batch, output real sigma, output real rel_error,
-                                        output int samples);
+                                        output int samples, input int first = 0, input int last = MaxChannels - 1);
   real vars[$];
   real total = 0.0, spread = 0.0, mean_var;
   samples = 0;
-  for (int c = 0; c < MaxChannels; c++) begin
+  for (int c = first; c <= last; c++) begin
     int n = code ? jitter_code[c].size() : jitter_phase[c].size();
     real mean = 0.0;
     if (n < batch) continue;
@@ -1405,8 +1406,35 @@ function automatic void jitter_estimate(bit code, int batch, output real sigma, 
   rel_error = 0.5 * spread / $sqrt(real'(vars.size())) / mean_var;
 endfunction
 
-task automatic run_jitter(int channels, longint unsigned settle_blocks, longint unsigned blocks, bit full,
-                          int pll_batch, int dll_batch);
+// Near zero carrier offset the PLL's phase moves slowly through the carrier
+// table. Those runs put every satellite within a few tens of hertz of the
+// others, where the C/A cross-correlation turns too slowly to average out
+// and sits inside the PLL's band, which is not thermal noise. Their code
+// phases are therefore placed where every pair of these PRNs has the
+// cross-correlation of -1 over 1023 chips for lags within two chips of the
+// pair's offset, which check_clean_code_phases confirms.
+real jitter_clean_phases[8] = '{41.3, 755.3, 863.3, 812.3, 55.3, 702.3, 261.3, 132.3};
+
+function automatic void check_clean_code_phases(int channels);
+  bit chips[8][1023];
+  for (int k = 0; k < channels; k++)
+    for (int n = 0; n < 1023; n++) chips[k][n] = mgb_fe_code_bit(fe_handle, k, n) != 0;
+  for (int a = 0; a < channels; a++)
+    for (int b = a + 1; b < channels; b++) begin
+      int lag = $rtoi($floor(jitter_clean_phases[b] - jitter_clean_phases[a] + 0.5));
+      for (int d = -2; d <= 2; d++) begin
+        int sum = 0;
+        for (int n = 0; n < 1023; n++) sum += (chips[a][n] ^ chips[b][(n + lag + d + 2046) % 1023]) ? -1 : 1;
+        if (sum != -1) fail($sformatf("satellites %0d and %0d: cross-correlation %0d at lag %0d", a, b, sum, lag + d));
+      end
+    end
+endfunction
+
+// With at_offset set, satellite k sits at the carrier offset offsets[k] and
+// at its code phase above instead of the test's Dopplers.
+task automatic run_jitter(int channels, longint unsigned settle_blocks, longint unsigned blocks, bit check_pll,
+                          bit check_dll, int pll_batch, int dll_batch, bit at_offset = 1'b0,
+                          real offsets[8] = '{8{0.0}});
   /*verilator no_inline_task*/
   longint unsigned done, target;
   real cn0 = 45.0;
@@ -1415,13 +1443,15 @@ task automatic run_jitter(int channels, longint unsigned settle_blocks, longint 
   real pll_theory = $sqrt(15.0 / c * (1.0 + 1.0 / (2.0 * t_int * c)));
   real dll_theory = $sqrt(1.0 * 0.5 / (2.0 * c) * (1.0 + 2.0 / (t_int * c * (2.0 - 0.5))));
   real pll_sigma, pll_error, dll_sigma, dll_error;
-  int pll_n, dll_n;
+  int pll_n, dll_n, unlocked = 0, measured = 0;
   real dopplers[8] = '{-3500.0, -2700.0, -1900.0, 1600.0, 2400.0, 3200.0, -3100.0, 2000.0};
   select_front_end(1'b1);
   // Dopplers of 1.5 kHz or more slide the code across the sample grid
   // quickly, so the sampled correlation averages to the triangle
   for (int k = 0; k < channels; k++)
-    add_ca_sat(k, hw_prns[k], dopplers[k], cn0, 41.3 + 123.9 * k, 0.0, 1'b0);
+    if (at_offset) add_ca_sat(k, hw_prns[k], offsets[k], cn0, jitter_clean_phases[k], 0.0, 1'b0);
+    else add_ca_sat(k, hw_prns[k], dopplers[k], cn0, 41.3 + 123.9 * k, 0.0, 1'b0);
+  if (at_offset) check_clean_code_phases(channels);
   hw_bring_up(1'b1);
   clear_lock_watch();
   read_block_index(done);
@@ -1445,12 +1475,32 @@ task automatic run_jitter(int channels, longint unsigned settle_blocks, longint 
            pll_theory, pll_sigma / pll_theory, pll_error, pll_n);
   $display("JITTER dll_chips=%0.6f theory_chips=%0.6f ratio=%0.3f stat_error=%0.3f samples=%0d", dll_sigma,
            dll_theory, dll_sigma / dll_theory, dll_error, dll_n);
+
+  // each channel alone, with its mean phase error and PLL lock
+  for (int k = 0; k < channels; k++) begin
+    real sigma, error, mean = 0.0;
+    int n, clear = 0;
+    jitter_estimate(1'b0, pll_batch, sigma, error, n, k, k);
+    foreach (jitter_phase[k][j]) mean += jitter_phase[k][j];
+    if (jitter_phase[k].size() > 0) mean /= jitter_phase[k].size();
+    foreach (meas_kept[j])
+      if (int'(meas_kept[j].header.channel) == k && meas_kept[j].beat1 >= jitter_from) begin
+        measured++;
+        clear += !status_pll_lock(meas_kept[j]);
+      end
+    unlocked += clear;
+    $display("JITTER_CHANNEL channel=%0d hz=%0.0f pll_ratio=%0.3f stat_error=%0.3f mean_rad=%0.3f without_lock=%0d",
+             k, at_offset ? offsets[k] : dopplers[k], sigma / pll_theory, error, mean, clear);
+  end
+  $display("JITTER measurements=%0d without_pll_lock=%0d", measured, unlocked);
   check_final_status();
   expect_true(meas_checked > channels * 100, "too few measurements checked for lock");
-  if (full) begin
+  if (check_pll) begin
     expect_true(pll_error < 0.07, $sformatf("PLL jitter estimate has a statistical error of %0.3f", pll_error));
-    expect_true(dll_error < 0.07, $sformatf("DLL jitter estimate has a statistical error of %0.3f", dll_error));
     expect_true(fabs(pll_sigma / pll_theory - 1.0) <= 0.2, "PLL phase jitter more than 20% from theory");
+  end
+  if (check_dll) begin
+    expect_true(dll_error < 0.07, $sformatf("DLL jitter estimate has a statistical error of %0.3f", dll_error));
     expect_true(fabs(dll_sigma / dll_theory - 1.0) <= 0.2, "DLL code jitter more than 20% from theory");
   end
 endtask
@@ -1459,7 +1509,7 @@ endtask
 // come from far too few samples to mean anything.
 task automatic test_jitter_short();
   /*verilator no_inline_task*/
-  run_jitter(4, 1200, test_blocks(800), 1'b0, 50, 100);
+  run_jitter(4, 1200, test_blocks(800), 1'b0, 1'b0, 50, 100);
 endtask
 
 // 2 s to settle and 8 s measured on eight channels (make jitter)
@@ -1467,7 +1517,44 @@ task automatic test_jitter();
   /*verilator no_inline_task*/
   watchdog_core = 64'd200_000_000;
   watchdog_fe = 64'd100_000_000;
-  run_jitter(8, 8000, test_blocks(32000), 1'b1, 250, 2000);
+  run_jitter(8, 8000, test_blocks(32000), 1'b1, 1'b1, 250, 2000);
+endtask
+
+// jitter_offset_<p|m><hertz>: the run of the test jitter with all eight
+// satellites at one carrier offset, such as jitter_offset_m12 at -12 Hz
+// (make jitter). The DLL is reported but not checked, because near zero
+// Doppler its error wanders slowly and 8 s leave too large a statistical
+// error.
+function automatic bit parse_jitter_offset(string name, output real offset_hz);
+  string digits;
+  if (name == "jitter_offset_0") begin
+    offset_hz = 0.0;
+    return 1'b1;
+  end
+  if (name.len() < 16 || name.substr(0, 13) != "jitter_offset_") return 1'b0;
+  if (name[14] != "p" && name[14] != "m") return 1'b0;
+  digits = name.substr(15, name.len() - 1);
+  foreach (digits[k]) if (digits[k] < "0" || digits[k] > "9") return 1'b0;
+  offset_hz = digits.atoreal() * (name[14] == "m" ? -1.0 : 1.0);
+  return 1'b1;
+endfunction
+
+task automatic test_jitter_offset(real offset_hz);
+  /*verilator no_inline_task*/
+  real offsets[8];
+  foreach (offsets[k]) offsets[k] = offset_hz;
+  watchdog_core = 64'd200_000_000;
+  watchdog_fe = 64'd100_000_000;
+  run_jitter(8, 8000, test_blocks(32000), 1'b1, 1'b0, 250, 2000, 1'b1, offsets);
+endtask
+
+// PLL jitter at carrier offsets of 0, +3, -3, +12 and -12 Hz for CI, 0.3 s
+// to settle and 1.2 s measured, pooled over the eight channels
+task automatic test_jitter_low_short();
+  /*verilator no_inline_task*/
+  watchdog_for_ms(1500.0);
+  run_jitter(8, 1200, test_blocks(4800), 1'b1, 1'b0, 250, 2000, 1'b1,
+             '{0.0, 3.0, -3.0, 12.0, -12.0, 0.0, 3.0, -3.0});
 endtask
 
 // ---------------------------------------------------------------- dispatch
@@ -1475,9 +1562,12 @@ function automatic bit is_loop_test(string name);
   case (name)
     "loop_latency_64", "meas_latency_hw", "pull_in", "hw_epoch_edge", "hw_rate_epoch", "hw_handover",
     "hw_fe_overflow", "hw_data_bit", "hw_mode_switch", "bit_sync", "loss_of_lock", "jitter_short", "pull_in_edge",
-    "jitter":
+    "jitter", "jitter_low_short":
     return 1'b1;
-    default: return 1'b0;
+    default: begin
+      real offset_hz;
+      return parse_jitter_offset(name, offset_hz);
+    end
   endcase
 endfunction
 
@@ -1498,6 +1588,11 @@ task automatic run_loop_test(string name);
     "loss_of_lock": test_loss_of_lock();
     "jitter_short": test_jitter_short();
     "jitter": test_jitter();
-    default: fail($sformatf("unknown loop test %s", name));
+    "jitter_low_short": test_jitter_low_short();
+    default: begin
+      real offset_hz;
+      if (parse_jitter_offset(name, offset_hz)) test_jitter_offset(offset_hz);
+      else fail($sformatf("unknown loop test %s", name));
+    end
   endcase
 endtask

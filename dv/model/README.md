@@ -133,7 +133,9 @@ brute-force sum over absolute sample indices.
 top-level loop tests check: the C/N0 sweep against the specification's
 bound, the pull-in sweep with the switch to the tracking profile, the
 realignment from every offset, loss of lock and recovery, and the jitter
-run. Because the model is bit-exact with the engine, these runs show the
+runs (the test `jitter`, then the tests `jitter_offset_*` at each carrier
+offset of `JITTER_OFFSETS`, by default 0, 3, -3, 12 and -12 Hz, where the
+DLL is only reported). Because the model is bit-exact with the engine, these runs show the
 engine's behaviour on the same kind of stimulus in minutes instead of
 hours. They are not a substitute for the top-level tests, which compare
 the engine with the model record by record. `make loop-model` at the top
@@ -141,4 +143,7 @@ runs them all (`SEED`, 22 being the seed of the top-level bench's front
 end); `make -C dv/model sweep`, `pull-sweep`, `realign`, `recovery` and
 `jitter` run one each. A trailing channel number on the C/N0 sweep
 (`mgb_loop_sweep PERIODS DYNAMIC WINDOWS SEED CHANNEL`) prints that
-channel's tracking every 20 ms.
+channel's tracking every 20 ms. `mgb_loop_sweep jitter SEED OFFSETS SETTLE_MS
+MEASURE_MS` runs the jitter with the carrier offsets of the comma-separated
+list taken in turn by the eight channels, so `0,3,-3,12,-12,0,3,-3 300
+1200` is the run of `jitter_low_short`.
