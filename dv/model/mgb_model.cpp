@@ -9,8 +9,10 @@ namespace mgb {
 
 namespace {
 
-constexpr int kSinTable[16] = {1, 2, 2, 3, 3, 2, 2, 1, -1, -2, -2, -3, -3, -2, -2, -1};
-constexpr int kCosTable[16] = {3, 2, 2, 1, -1, -2, -2, -3, -3, -2, -2, -1, 1, 2, 2, 3};
+constexpr int kCosTable[32] = {3,  3,  2,  3,  3,  3,  1,  1,  0,  0,  -1, -1, -3, -3, -3, -2,
+                               -3, -3, -2, -3, -3, -3, -1, -1, 0,  0,  1,  1,  3,  3,  3,  2};
+constexpr int kSinTable[32] = {0,  0,  1,  1,  3,  3,  3,  2,  3,  3,  2,  3,  3,  3,  1,  1,
+                               0,  0,  -1, -1, -3, -3, -3, -2, -3, -3, -2, -3, -3, -3, -1, -1};
 
 constexpr uint32_t kCountMask = 0xffffff;
 constexpr uint64_t kBlockMask = (uint64_t(1) << 55) - 1;
@@ -141,8 +143,15 @@ void Model::set_option(int option, int value) {
   if (option >= 0 && option < 8) options_[option] = value;
 }
 
-int Model::sin_table(int k) { return kSinTable[k & 15]; }
-int Model::cos_table(int k) { return kCosTable[k & 15]; }
+int Model::sin_table(int k) { return kSinTable[k & 31]; }
+int Model::cos_table(int k) { return kCosTable[k & 31]; }
+
+// The top five bits of PHI[31:19] plus the bit-reversed block offset, modulo 2^13
+int Model::carrier_index(uint64_t phi, int offset) {
+  uint32_t dither = 0;
+  for (int j = 0; j < 9; ++j) dither |= uint32_t((offset >> (8 - j)) & 1) << j;
+  return int(((uint32_t(phi >> 19) + dither) & 0x1fff) >> 8);
+}
 
 void Model::warn(const std::string &text) {
   warnings_ += text;
@@ -646,7 +655,7 @@ void Model::visit(int index, uint64_t block, bool lost, const BlockTag &tag) {
         const int byte = int((word >> (8 * lane)) & 0xff);
         const int level_i = 2 * sign_extend(uint64_t(byte & 0xf), 4) + 1;
         const int level_q = 2 * sign_extend(uint64_t(byte >> 4), 4) + 1;
-        const int k = int((ch.phi >> 28) & 15);
+        const int k = carrier_index(ch.phi, n);
         wipe_i[lane] = level_i * kCosTable[k] + level_q * kSinTable[k];
         wipe_q[lane] = level_q * kCosTable[k] - level_i * kSinTable[k];
       } else {

@@ -276,6 +276,8 @@ class Model {
 
   static int sin_table(int k);
   static int cos_table(int k);
+  // carrier table index of a sample with phase phi at offset 'offset' (0 to 511) of its block
+  static int carrier_index(uint64_t phi, int offset);
 
  private:
   void emit_event(int code, int channel, int flags, int generation, uint64_t block,

@@ -81,13 +81,63 @@ uint32_t find_g2_init(const std::vector<int> &code) {
   return 0;
 }
 
+// The rules that the specification states for the carrier table and its dither
 void test_tables() {
-  std::printf("sin/cos table\n");
-  for (int k = 0; k < 16; ++k) {
-    const double angle = 2.0 * M_PI * (k + 0.5) / 16.0;
-    check(Model::sin_table(k) == int(std::lround(3.0 * std::sin(angle))), "sine entry");
-    check(Model::cos_table(k) == int(std::lround(3.0 * std::cos(angle))), "cosine entry");
+  std::printf("carrier table and dither\n");
+  for (int k = 0; k < 32; ++k) {
+    check(std::abs(Model::cos_table(k)) <= 3 && std::abs(Model::sin_table(k)) <= 3, "table entry beyond 3");
+    check(Model::cos_table(k + 8) == -Model::sin_table(k) && Model::sin_table(k + 8) == Model::cos_table(k),
+          "entry k + 8 is not entry k turned by a quarter cycle");
+    const double c = Model::cos_table(k) + Model::cos_table(k + 1);
+    const double s = Model::sin_table(k) + Model::sin_table(k + 1);
+    double error = std::atan2(s, c) * 180.0 / M_PI - 11.25 * k;
+    error -= 360.0 * std::floor(error / 360.0 + 0.5);
+    check(std::fabs(error) <= 0.7, "neighbour sum more than 0.7 degrees from k/32 cycle");
   }
+
+  // the examples: lane 1 of group 0 adds one step, lane 0 of group 1 adds 32
+  for (uint64_t top = 0; top < 32; ++top) {
+    check(Model::carrier_index(top << 27, 0) == int(top), "index at offset 0");
+    check(Model::carrier_index(top << 27 | 0x7ffffff, 1) == int((top + 1) & 31), "index at offset 1");
+  }
+  check(Model::carrier_index(uint64_t(224) << 19, 8) == 1 && Model::carrier_index(uint64_t(223) << 19, 8) == 0,
+        "index at offset 8");
+
+  // at a fixed phase, averaged over the dither: angle within 0.70 degrees of PHI, 0.32 rms
+  double worst = 0.0, squares = 0.0;
+  for (uint32_t p = 0; p < 8192; ++p) {
+    double c = 0.0, s = 0.0;
+    for (int offset = 0; offset < 512; ++offset) {
+      const int k = Model::carrier_index(uint64_t(p) << 19, offset);
+      c += Model::cos_table(k);
+      s += Model::sin_table(k);
+    }
+    double error = std::atan2(s, c) * 180.0 / M_PI - 360.0 * p / 8192.0;
+    error -= 360.0 * std::floor(error / 360.0 + 0.5);
+    worst = std::max(worst, std::fabs(error));
+    squares += error * error;
+  }
+  const double rms = std::sqrt(squares / 8192.0);
+  std::printf("  dithered angle error %.3f degrees at worst, %.3f rms\n", worst, rms);
+  check(worst <= 0.70 && rms < 0.325, "dithered replica angle");
+
+  // loss against an exact replica at an evenly sweeping phase, 0.36 dB
+  double gain_c = 0.0, gain_s = 0.0, power = 0.0;
+  for (uint32_t p = 0; p < 8192; ++p) {
+    const double theta = 2.0 * M_PI * p / 8192.0;
+    for (int offset = 0; offset < 64; ++offset) {
+      const int k = Model::carrier_index(uint64_t(p) << 19, offset);
+      const double c = Model::cos_table(k), s = Model::sin_table(k);
+      // (c - js) exp(j theta)
+      gain_c += c * std::cos(theta) + s * std::sin(theta);
+      gain_s += c * std::sin(theta) - s * std::cos(theta);
+      power += c * c + s * s;
+    }
+  }
+  const double count = 8192.0 * 64.0;
+  const double loss = -10.0 * std::log10((gain_c * gain_c + gain_s * gain_s) / (count * count) / (power / count));
+  std::printf("  table loss %.3f dB\n", loss);
+  check(std::fabs(loss - 0.36) < 0.005, "table loss is not the specification's 0.36 dB");
 }
 
 void test_ca() {
@@ -211,20 +261,21 @@ void test_constant_dump() {
             r.beat[3] == 1 && generation_of(r) == 1 && channel_of(r) == 5,
         "commit applied event");
   check(b.model.pop(kRingDump, r), "one dump");
-  // k = 0: COS 3, SIN 1, so WI = 3 + 1 = 4 and WQ = 3 - 1 = 2 for each of 512 samples
+  // PHI = 0: k is 0 at even offsets and 1 at odd ones (D = 256), both COS 3 and SIN 0,
+  // so WI = 3 and WQ = 3 for each of 512 samples
   check(r.beat[1] == 1024, "boundary sample index 1024");
-  for (int t = 0; t < 5; ++t) check(field_i(r, t) == 2048 && field_q(r, t) == 1024, "tap sums 2048, 1024");
+  for (int t = 0; t < 5; ++t) check(field_i(r, t) == 1536 && field_q(r, t) == 1536, "tap sums 1536, 1536");
   check(r.beat[7] == 102, "period index 102");
   check(flags_of(r) == 0 && generation_of(r) == 1 && channel_of(r) == 5, "dump header");
   check(!b.model.pop(kRingDump, r), "no other dump");
 
-  // level -15 +15 at k = 0: WI = -45 + 15 = -30, WQ = 45 + 15 = 60
+  // levels -15 and +15 at k = 0 or 1: WI = -45, WQ = 45
   b.code_i = -8;
   b.code_q = 7;
   b.run();  // block 3
-  check(b.model.pop(kRingDump, r) && r.beat[1] == 1536 && field_i(r, 0) == 2048, "block 2 dumped at 1536");
+  check(b.model.pop(kRingDump, r) && r.beat[1] == 1536 && field_i(r, 0) == 1536, "block 2 dumped at 1536");
   b.run();  // block 4
-  check(b.model.pop(kRingDump, r) && field_i(r, 0) == -30 * 512 && field_q(r, 4) == 60 * 512, "signed levels");
+  check(b.model.pop(kRingDump, r) && field_i(r, 0) == -45 * 512 && field_q(r, 4) == 45 * 512, "signed levels");
   std::string w = b.model.take_warnings();
   check(w.empty(), "no model warnings");
   if (!w.empty()) std::printf("%s", w.c_str());
@@ -237,18 +288,18 @@ void test_saturation() {
   mem.mem_code = true;
   mem.length = 1 << 20;
   b.model.set_signal(1, mem);
-  b.code_i = 7;  // +15
-  b.code_q = 7;  // +15, WI = 60, WQ = 30
+  b.code_i = 7;   // +15
+  b.code_q = -1;  // -1, WI = 45, WQ = -3
   Commit c = memory_commit(0, 0, 0x80000000u);  // 2^21 samples per period = 4096 blocks
   c.cfg.int_periods = 2;
   c.track.int_count = 1;
   b.model.commit(c);
-  // boundary at sample 0, next at 2^22 samples: 60 * 2^22 passes 2^27 - 1 at sample 2236963
+  // boundary at sample 0, next at 2^22 samples: 45 * 2^22 passes 2^27 - 1 at sample 2982617
   for (int k = 0; k < 8193; ++k) b.run();
   Record r;
   check(b.model.pop(kRingDump, r), "dump after two periods");
   check(r.beat[1] == (uint64_t(1) << 22), "boundary at 2^22");
-  check(field_i(r, 0) == kAccMax && field_q(r, 0) == 30LL * (1 << 22), "I clamped, Q exact");
+  check(field_i(r, 0) == kAccMax && field_q(r, 0) == -3LL * (1 << 22), "I clamped, Q exact");
   check(flags_of(r) == 2, "saturated flag only");
 }
 
@@ -298,7 +349,10 @@ struct Reference {
       }
       if (!open) continue;
       const uint64_t phi = phi0 + (n - commit_sample) * uint64_t(int64_t(int32_t(carrier_rate)));
-      const int k = int((phi >> 28) & 15);
+      uint32_t dither = 0;
+      for (int j = 0; j < 9; ++j)
+        if ((n % 512) >> j & 1) dither |= 256u >> j;
+      const int k = int(((((phi >> 19) & 0x1fff) + dither) & 0x1fff) >> 8);
       const int s = samples[n];
       const int li = 2 * ((s & 8) ? (s & 15) - 16 : (s & 15)) + 1;
       const int sq = s >> 4;

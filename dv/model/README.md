@@ -119,7 +119,11 @@ Gaussian prompts at 45 dB-Hz, 400 windows of noise alone against the
 share of zero readings the specification gives, and the window restart
 after a discontinuity), and hardware
 loops inside the full model. It
-also checks the sine and cosine table against its formula, GPS C/A PRN 1 and 2 against the
+also checks the carrier table and its dither against the rules of the
+specification (entries within 3, each a quarter turn of the entry eight
+before it, neighbour sums within 0.7 degrees of their phase, the
+dithered angle within 0.70 degrees and 0.32 rms, the table's loss of
+0.36 dB, and the worked index examples), GPS C/A PRN 1 and 2 against the
 phase-selector construction (PRN 1 starts 1100100000), the reload count of
 an L5-style register, the BOC formula, a hand-computed dump of a constant
 input, saturation over a long integration, commit, command, lost-block,
