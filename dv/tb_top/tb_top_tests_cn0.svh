@@ -656,8 +656,7 @@ function automatic void check_pull_case(int c, pull_case_t sweep);
     end
   relock_ms = relock_at == '1 ? -1.0 : real'(relock_at - 512 * pull_switch_block[c]) / 2048.0;
   dropped_ms = dropped_at == '1 ? -1.0 : real'(dropped_at - 512 * pull_switch_block[c]) / 2048.0;
-  $display({"PULL channel=%0d order=%0d freq_error=%0.1f code_error=%0.2f lock_ms=%0.1f bound_ms=%0d relock_ms=%0.1f ",
-            "held=%0d unlocked_after_switch=%0d last_unlocked_ms=%0.1f first_unlocked_after_250_ms=%0.1f"},
+  $display("PULL channel=%0d order=%0d freq_error=%0.1f code_error=%0.2f lock_ms=%0.1f bound_ms=%0d relock_ms=%0.1f held=%0d unlocked_after_switch=%0d last_unlocked_ms=%0.1f first_unlocked_after_250_ms=%0.1f",
            c, sweep.third ? 3 : 2, sweep.ferr, sweep.cerr, lock_ms, pull_bound_ms(sweep), relock_ms, held, clear_count,
            clear_last == '1 ? -1.0 : real'(clear_last - 512 * pull_switch_block[c]) / 2048.0, dropped_ms);
   if (!pull_switched[c]) begin
