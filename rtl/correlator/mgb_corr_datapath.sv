@@ -1,9 +1,9 @@
 // Correlator datapath
 //
 // We take each joined group of code bits and ring samples from mgb_corr_join,
-// give every lane its own carrier phase, and pass the lane sectors to
-// mgb_corr_wipe, which returns a closing and an opening partial sum per tap
-// split at the integration boundary lane. The accumulators, integration
+// give every lane its own carrier phase, and pass the top bits of the lane
+// phases to mgb_corr_wipe, which returns a closing and an opening partial
+// sum per tap split at the integration boundary lane. The accumulators, integration
 // counters and measurement latch are kept here, and each visit leaves its
 // outcome in the result registers of its slot.
 module mgb_corr_datapath
@@ -45,6 +45,7 @@ module mgb_corr_datapath
   localparam int unsigned PartWidth = 11;
   localparam int unsigned SplitWidth = 4;
   localparam int unsigned Components = 2;
+  localparam int unsigned TablePhaseWidth = 13;
   localparam logic [SplitWidth-1:0] NoSplit = SplitWidth'(Lanes);
 
   typedef logic signed [PartWidth-1:0] part_t;
@@ -247,7 +248,8 @@ module mgb_corr_datapath
   logic [31:0] s2_latch_low_q;
   logic s2_latch_carry_q;
   logic [2:0] s2_latch_step_q;
-  logic [Lanes-1:0][3:0] s2_sector_q;
+  logic [GroupWidth-1:0] s2_group_q;
+  logic [Lanes-1:0][TablePhaseWidth-1:0] s2_phase_q;
   mgb_sample_t [Lanes-1:0] s2_samples_q;
   logic [NumTaps-1:0][Lanes-1:0] s2_replica_q;
   logic [SplitWidth-1:0] s2_split_q;
@@ -287,8 +289,9 @@ module mgb_corr_datapath
     s2_latch_low_q <= lane_phase[latch_lane][31:0];
     s2_latch_carry_q <= lane_phase[latch_lane][32];
     s2_latch_step_q <= slot_i[s1_slot_q].lane_step[latch_lane][LaneStepWidth-1:32];
+    s2_group_q <= s1_group_q;
     for (int lane = 0; lane < Lanes; lane++) begin
-      s2_sector_q[lane] <= lane_phase[lane][31:28];
+      s2_phase_q[lane] <= lane_phase[lane][31-:TablePhaseWidth];
     end
     s2_samples_q <= s1_samples_q;
     s2_replica_q <= s1_replica_q;
@@ -330,7 +333,8 @@ module mgb_corr_datapath
       .rst_ni   (rst_ni),
       .valid_i  (s2_valid_q),
       .control_i(s2_control_q),
-      .sector_i (s2_sector_q),
+      .group_i  (s2_group_q),
+      .phase_i  (s2_phase_q),
       .samples_i(s2_samples_q),
       .replica_i(s2_replica_q),
       .split_i  (s2_split_q),

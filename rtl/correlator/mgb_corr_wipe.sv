@@ -1,28 +1,33 @@
 // Correlator carrier wipe-off and tap sums
 //
-// We scale every lane's sample by the 3-bit cosine and sine of its phase
-// sector, wipe the carrier off, and add the lanes per tap with the replica
-// sign into a closing sum for lanes before the split and an opening sum for
-// the rest. The stages run at one group per cycle with no stall, and the
-// accumulator control rides along unchanged.
+// We add each lane's block-offset dither to its phase, look up the 3-bit
+// cosine and sine of the dithered phase, wipe the carrier off, and add the
+// lanes per tap with the replica sign into a closing sum for lanes before
+// the split and an opening sum for the rest. The stages run at one group
+// per cycle with no stall, and the accumulator control rides along
+// unchanged.
 module mgb_corr_wipe
   import mgb_pkg::*;
 #(
     parameter type control_t = logic,
     parameter int unsigned SplitWidth = 4,
     parameter int unsigned PartWidth = 11,
-    localparam int unsigned Components = 2
+    localparam int unsigned Components = 2,
+    localparam int unsigned IndexWidth = 5,
+    localparam int unsigned DitherWidth = LaneWidth + GroupWidth,
+    localparam int unsigned PhaseWidth = IndexWidth + DitherWidth - 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Group with its lane phase sectors
-    input logic                                    valid_i,
-    input control_t                                control_i,
-    input logic        [     Lanes-1:0][      3:0] sector_i,
-    input mgb_sample_t [     Lanes-1:0]            samples_i,
-    input logic        [   NumTaps-1:0][Lanes-1:0] replica_i,
-    input logic        [SplitWidth-1:0]            split_i,
+    // Group with the top bits of its lane phases
+    input logic                                         valid_i,
+    input control_t                                     control_i,
+    input logic        [GroupWidth-1:0]                 group_i,
+    input logic        [     Lanes-1:0][PhaseWidth-1:0] phase_i,
+    input mgb_sample_t [     Lanes-1:0]                 samples_i,
+    input logic        [   NumTaps-1:0][     Lanes-1:0] replica_i,
+    input logic        [SplitWidth-1:0]                 split_i,
 
     // Partial sums on each side of the split
     output logic                                                  valid_o,
@@ -41,21 +46,37 @@ module mgb_corr_wipe
   typedef logic signed [PairWidth-1:0] pair_t;
   typedef logic signed [PartWidth-1:0] part_t;
 
-  function automatic logic signed [2:0] sine(input logic [3:0] k);
+  typedef logic [IndexWidth-1:0] index_t;
+
+  // The entries are not samples of a sine. Two neighbours sum to a phasor at
+  // the start of the two-step dither window, so the dithered replica follows
+  // the phase. Entries 0 to 15 are non-negative and entry k + 16 is entry k
+  // negated.
+  function automatic logic signed [2:0] sine(input index_t k);
     logic signed [2:0] result;
-    unique case (k)
-      4'd0, 4'd7: result = 3'sd1;
-      4'd1, 4'd2, 4'd5, 4'd6: result = 3'sd2;
-      4'd3, 4'd4: result = 3'sd3;
-      4'd8, 4'd15: result = -3'sd1;
-      4'd9, 4'd10, 4'd13, 4'd14: result = -3'sd2;
-      default: result = -3'sd3;
+    unique case (k[IndexWidth-2:0])
+      4'd0, 4'd1: result = 3'sd0;
+      4'd2, 4'd3, 4'd14, 4'd15: result = 3'sd1;
+      4'd7, 4'd10: result = 3'sd2;
+      default: result = 3'sd3;
     endcase
-    return result;
+    return k[IndexWidth-1] ? -result : result;
   endfunction
 
-  function automatic logic signed [2:0] cosine(input logic [3:0] k);
-    return sine(k + 4'd4);
+  function automatic logic signed [2:0] cosine(input index_t k);
+    return sine(k + index_t'(8));
+  endfunction
+
+  // Dither: the lane's offset in the block, bits reversed
+  function automatic logic [DitherWidth-1:0] dither(input logic [GroupWidth-1:0] group,
+                                                    input logic [LaneWidth-1:0] lane);
+    logic [DitherWidth-1:0] offset;
+    logic [DitherWidth-1:0] result;
+    offset = {group, lane};
+    for (int b = 0; b < DitherWidth; b++) begin
+      result[b] = offset[DitherWidth-1-b];
+    end
+    return result;
   endfunction
 
   function automatic logic signed [LevelWidth-1:0] level(input sample_code_t code);
@@ -67,7 +88,17 @@ module mgb_corr_wipe
     return product_t'(value) * product_t'(factor);
   endfunction
 
-  // Stage 2: sine and cosine, products
+  // Stage 2: dithered table index, sine and cosine, products
+  index_t [Lanes-1:0] index;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [DitherWidth-1:0] lane_dither;
+      lane_dither = dither(group_i, LaneWidth'(lane));
+      index[lane] = IndexWidth'((phase_i[lane] + PhaseWidth'(lane_dither)) >> (DitherWidth - 1));
+    end
+  end
+
   logic s3_valid_q;
   control_t s3_control_q;
   logic [SplitWidth-1:0] s3_split_q;
@@ -91,10 +122,10 @@ module mgb_corr_wipe
     s3_split_q   <= split_i;
     s3_replica_q <= replica_i;
     for (int lane = 0; lane < Lanes; lane++) begin
-      s3_i_cos_q[lane] <= scale(level(samples_i[lane].i), cosine(sector_i[lane]));
-      s3_q_sin_q[lane] <= scale(level(samples_i[lane].q), sine(sector_i[lane]));
-      s3_q_cos_q[lane] <= scale(level(samples_i[lane].q), cosine(sector_i[lane]));
-      s3_i_sin_q[lane] <= scale(level(samples_i[lane].i), sine(sector_i[lane]));
+      s3_i_cos_q[lane] <= scale(level(samples_i[lane].i), cosine(index[lane]));
+      s3_q_sin_q[lane] <= scale(level(samples_i[lane].q), sine(index[lane]));
+      s3_q_cos_q[lane] <= scale(level(samples_i[lane].q), cosine(index[lane]));
+      s3_i_sin_q[lane] <= scale(level(samples_i[lane].i), sine(index[lane]));
     end
   end
 
