@@ -53,6 +53,10 @@
 #         window, by NumPy on the specified arithmetic (CN0_ARGS adds options).
 # pull-in-study  Pull-in of the FLL-assisted PLL from acquisition-grade
 #         starts with data bits, in floating point (PULL_IN_ARGS adds options).
+# dither-study  Phase error, slope and loss of the wipe-off's carrier table
+#         at fixed phases, in seconds. DITHER_ARGS=--loop adds the PLL jitter
+#         of each table at carrier offsets from 0 to 700 Hz, about 30 s per
+#         offset and table.
 # jitter  The top-level jitter test at full length, outside CI (ten minutes
 #         or more): PLL and DLL thermal-noise jitter at 45 dB-Hz against
 #         theory, with the statistical error of each estimate.
@@ -112,7 +116,7 @@ SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_H
 
 .PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim netlist-test netlist-test-rtl \
   netlist-case acq-model acq-peaks acq-budget \
-  acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study clean
+  acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study dither-study clean
 
 all: lint test elab
 
@@ -230,6 +234,9 @@ cn0-study:
 
 pull-in-study:
 	python3 dv/tb_loop/pull_in_study.py --seed $(SEED) $(PULL_IN_ARGS)
+
+dither-study:
+	python3 dv/tb_loop/dither_study.py --seed $(SEED) $(DITHER_ARGS)
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

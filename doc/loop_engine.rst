@@ -398,9 +398,8 @@ C/N0 estimate
 We estimate C/N0 from the prompt's envelope over a window of full
 updates. The envelope is the CORDIC magnitude ``MP`` of ``(iP, qP)`` that
 the Costas discriminator computes anyway. It does not depend on the
-residual carrier phase, so phase wander (for example the steps of the
-three-level carrier table at low Doppler, or dynamics) is not taken for
-noise, and it does not depend on the data bit either.
+residual carrier phase, so phase wander (from dynamics, for example) is
+not taken for noise, and it does not depend on the data bit either.
 
 **Which updates count.** A window holds integrations of one length ``L``,
 either ``N = int_periods`` or one period. A one-period integration never
