@@ -48,43 +48,47 @@ Sine and cosine come from a table of 32 entries. Its index adds a dither
 to the phase that depends only on the sample's offset ``s`` in its block
 (0 to 511). The dither ``D(s)`` is ``s`` with its nine bits reversed (bit
 ``j`` of ``D`` is bit ``8-j`` of ``s``), and the index is the top five bits
-of a 13-bit sum:
+of a 12-bit sum:
 
-``k = ((PHI[31:19] + D(s)) mod 2^13) >> 8``
+``k = ((PHI[31:20] + D(s)) mod 2^12) >> 7``
 
 For example, lane 1 of group 0 (``s = 1``) has ``D = 256``, so its index
-is ``PHI[31:27] + 1`` modulo 32, and lane 0 of group 1 (``s = 8``) has
-``D = 32``. The dither spreads evenly over two table steps (1/16 cycle), and
-any 2^m consecutive offsets take 2^m evenly spaced dither values, so the
-phase error of the table averages out within an integration at any
+is ``PHI[31:27] + 2`` modulo 32, and lane 0 of group 1 (``s = 8``) has
+``D = 32``. The dither spreads evenly over four table steps (1/8 cycle),
+and any 2^m consecutive offsets take 2^m evenly spaced dither values, so
+the phase error of the table averages out within an integration at any
 carrier rate, including zero.
 
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
 k      0    1    2    3    4    5    6    7    8    9    10   11   12   13   14   15
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
-COS    3    3    2    3    3    3    1    1    0    0    -1   -1   -3   -3   -3   -2
-SIN    0    0    1    1    3    3    3    2    3    3    2    3    3    3    1    1
+COS    2    3    3    2    3    2    2    1    1    0    0    -1   -1   -2   -2   -3
+SIN    -1   0    0    1    1    2    2    3    2    3    3    2    3    2    2    1
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
 
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
 k      16   17   18   19   20   21   22   23   24   25   26   27   28   29   30   31
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
-COS    -3   -3   -2   -3   -3   -3   -1   -1   0    0    1    1    3    3    3    2
-SIN    0    0    -1   -1   -3   -3   -3   -2   -3   -3   -2   -3   -3   -3   -1   -1
+COS    -2   -3   -3   -2   -3   -2   -2   -1   -1   0    0    1    1    2    2    3
+SIN    1    0    0    -1   -1   -2   -2   -3   -2   -3   -3   -2   -3   -2   -2   -1
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
 
 Entry ``k + 8`` is entry ``k`` turned by a quarter cycle
 (``COS[k+8] = -SIN[k]``, ``SIN[k+8] = COS[k]``, indices modulo 32). The
-entries are not samples of a sine. They are chosen so that two neighbours
-sum to a phasor at the phase where the dither window starts:
-``(COS[k] + COS[k+1], SIN[k] + SIN[k+1])`` lies at ``k/32`` cycle to within
-0.7 degrees (for ``k = 1`` it is (5, 1), at 11.3 degrees against 11.25).
-Averaged over the dither, the replica's angle at a fixed phase is then
-within 0.70 degrees of ``PHI`` (0.32 degrees rms), and its slope against
-the phase stays between 0.79 and 1.40. Against an exact replica the table
-loses 0.36 dB of signal-to-noise ratio when the phase sweeps evenly
-through the cycle, which is the loss to use for a prompt's C/N0, and 0 to
-0.40 dB at a fixed phase (``make dither-study``).
+entries are not samples of a sine. At a phase of exactly ``k/32`` cycle
+the dither spreads the index evenly over entries ``k`` to ``k+3``, and the
+table is chosen so that their sum points at that phase. Each such sum
+lies within 0.95 degrees of it and has a length of 10 to 11.3 (for
+``k = 1`` it is (11, 2), at 10.3 degrees against 11.25). Averaged
+over the dither, the replica at a fixed phase is then within 0.97 degrees
+of ``PHI`` (0.54 degrees rms), its slope against the phase stays between
+0.82 and 1.06, and its length varies by 2.5% rms. The length matters as
+much as the angle, because at a carrier offset of a few hertz a change of
+the length from one integration to the next is taken for noise by the
+C/N0 estimate. Against an exact replica the table loses 0.39 dB of
+signal-to-noise ratio when the phase sweeps evenly through the cycle,
+which is the loss to use for a prompt's C/N0, and 0.24 to 0.51 dB at a
+fixed phase (``make dither-study``).
 
 A sample with levels ``LI`` and ``LQ`` is wiped off as
 
@@ -93,7 +97,7 @@ A sample with levels ``LI`` and ``LQ`` is wiped off as
 
 which multiplies it by ``COS[k] - j SIN[k]``, a replica of
 ``exp(-j theta)`` with ``theta = 2 pi PHI / 2^32``. ``WI`` and ``WQ`` lie
-in -90 to +90. A signal at a Doppler of ``+fd`` Hz is tracked with
+in -60 to +60. A signal at a Doppler of ``+fd`` Hz is tracked with
 ``F = round(fd / fs * 2^32)``, where ``fs`` is the sample rate.
 
 Code NCO
@@ -188,7 +192,7 @@ partial sum is added to the accumulator and the result is clamped to
 -2^27 .. 2^27-1. When the unclamped sum lies outside that range, the
 integration's saturated flag is set and reported in its dump. A sum that
 lands exactly on a limit does not set it. A group's partial sum never saturates on its own
-(eight lanes of at most 90).
+(eight lanes of at most 60).
 
 Integration and dumps
 ---------------------
