@@ -45,7 +45,7 @@ module mgb_corr_datapath
   localparam int unsigned PartWidth = 11;
   localparam int unsigned SplitWidth = 4;
   localparam int unsigned Components = 2;
-  localparam int unsigned TablePhaseWidth = 13;
+  localparam int unsigned TablePhaseWidth = 12;
   localparam logic [SplitWidth-1:0] NoSplit = SplitWidth'(Lanes);
 
   typedef logic signed [PartWidth-1:0] part_t;

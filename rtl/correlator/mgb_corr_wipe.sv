@@ -15,7 +15,8 @@ module mgb_corr_wipe
     localparam int unsigned Components = 2,
     localparam int unsigned IndexWidth = 5,
     localparam int unsigned DitherWidth = LaneWidth + GroupWidth,
-    localparam int unsigned PhaseWidth = IndexWidth + DitherWidth - 1
+    localparam int unsigned SpanWidth = 2,
+    localparam int unsigned PhaseWidth = IndexWidth + DitherWidth - SpanWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,19 +47,22 @@ module mgb_corr_wipe
   typedef logic signed [PairWidth-1:0] pair_t;
   typedef logic signed [PartWidth-1:0] part_t;
 
+  localparam int unsigned StepShift = DitherWidth - SpanWidth;
+
   typedef logic [IndexWidth-1:0] index_t;
 
-  // The entries are not samples of a sine. Two neighbours sum to a phasor at
-  // the start of the two-step dither window, so the dithered replica follows
-  // the phase. Entries 0 to 15 are non-negative and entry k + 16 is entry k
-  // negated.
+  // The entries are not samples of a sine. Each run of four sums to a phasor
+  // at the phase where the four-step dither window starts, so the dithered
+  // replica follows the phase with a near-constant length. Entry k + 16 is
+  // entry k negated.
   function automatic logic signed [2:0] sine(input index_t k);
     logic signed [2:0] result;
     unique case (k[IndexWidth-2:0])
-      4'd0, 4'd1: result = 3'sd0;
-      4'd2, 4'd3, 4'd14, 4'd15: result = 3'sd1;
-      4'd7, 4'd10: result = 3'sd2;
-      default: result = 3'sd3;
+      4'd0: result = -3'sd1;
+      4'd1, 4'd2: result = 3'sd0;
+      4'd3, 4'd4, 4'd15: result = 3'sd1;
+      4'd7, 4'd9, 4'd10, 4'd12: result = 3'sd3;
+      default: result = 3'sd2;
     endcase
     return k[IndexWidth-1] ? -result : result;
   endfunction
@@ -95,7 +99,7 @@ module mgb_corr_wipe
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [DitherWidth-1:0] lane_dither;
       lane_dither = dither(group_i, LaneWidth'(lane));
-      index[lane] = IndexWidth'((phase_i[lane] + PhaseWidth'(lane_dither)) >> (DitherWidth - 1));
+      index[lane] = IndexWidth'((phase_i[lane] + PhaseWidth'(lane_dither)) >> StepShift);
     end
   end
 
