@@ -19,18 +19,21 @@ def rotations(quadrant):
 SCHEMES = {
     # 16 entries at the sector centres, no dither
     "plain16": (rotations([(3, 1), (2, 2), (2, 2), (1, 3)]), 4, 0),
-    # 16 entries whose neighbours sum to the phase, two steps of dither
+    # 16 entries whose neighbouring pairs sum to the phase, two steps of dither
     "dither16": (np.roll(rotations([(3, 0), (2, 2), (2, 2), (0, 3)]), 1), 4, 2),
-    # the specified table: 32 entries, two steps of dither
-    "dither32": (np.roll(rotations([(3, 0), (2, 1), (3, 1), (3, 3), (3, 3), (1, 3), (1, 2), (0, 3)]), 1),
-                 5, 2),
+    # 32 entries whose neighbouring pairs sum to the phase, two steps of dither
+    "pairs32": (np.roll(rotations([(3, 0), (2, 1), (3, 1), (3, 3), (3, 3), (1, 3), (1, 2), (0, 3)]), 1),
+                5, 2),
+    # the specified table: 32 entries whose runs of four sum to the phase, four steps of dither
+    "dither32": (np.roll(rotations([(3, 0), (2, 1), (3, 1), (2, 2), (2, 2), (1, 3), (1, 2), (0, 3)]), 2),
+                 5, 4),
 }
 
 # The specification's table, to check the scheme against it
-SPEC_COS = [3, 3, 2, 3, 3, 3, 1, 1, 0, 0, -1, -1, -3, -3, -3, -2,
-            -3, -3, -2, -3, -3, -3, -1, -1, 0, 0, 1, 1, 3, 3, 3, 2]
-SPEC_SIN = [0, 0, 1, 1, 3, 3, 3, 2, 3, 3, 2, 3, 3, 3, 1, 1,
-            0, 0, -1, -1, -3, -3, -3, -2, -3, -3, -2, -3, -3, -3, -1, -1]
+SPEC_COS = [2, 3, 3, 2, 3, 2, 2, 1, 1, 0, 0, -1, -1, -2, -2, -3,
+            -2, -3, -3, -2, -3, -2, -2, -1, -1, 0, 0, 1, 1, 2, 2, 3]
+SPEC_SIN = [-1, 0, 0, 1, 1, 2, 2, 3, 2, 3, 3, 2, 3, 2, 2, 1,
+            1, 0, 0, -1, -1, -2, -2, -3, -2, -3, -3, -2, -3, -2, -2, -1]
 
 
 def bit_reverse(offset):
@@ -64,10 +67,12 @@ def static(name, points=4096):
     along = np.real(replica * np.exp(-1j * theta))
     loss = np.maximum(-10.0 * np.log10(along ** 2 / power), 0.0)
     swept = 20.0 * np.log10(np.sqrt((np.abs(table) ** 2).mean()) / along.mean())
+    amplitude = np.abs(replica).std() / np.abs(replica).mean()
     slopes = f"{slope.min():4.2f} to {slope.max():4.2f}" if span else "steps       "
     print(f"{name:9} error {np.degrees(np.sqrt((error ** 2).mean())):6.3f} rms {np.degrees(np.abs(error).max()):6.3f} "
           f"max deg  slope {slopes}  fixed-phase loss {loss.min():5.3f} to "
-          f"{loss.max():5.3f} (mean {loss.mean():5.3f}) dB  swept loss {swept:5.3f} dB")
+          f"{loss.max():5.3f} (mean {loss.mean():5.3f}) dB  swept loss {swept:5.3f} dB  "
+          f"amplitude {100.0 * amplitude:5.2f}% rms")
 
 
 def gain(value):
@@ -80,7 +85,8 @@ def gain(value):
 
 
 def jitter(name, args, offset, rng, start=None):
-    """PLL phase jitter in rad of one-channel loops on the jitter profile."""
+    """PLL phase jitter in rad of one-channel loops on the jitter profile, and the mean C/N0
+    estimate of windows of 32 envelopes."""
     table, bits, span = SCHEMES[name]
     fs = args.fs
     samples = int(round(fs * 1.0e-3))
@@ -99,6 +105,7 @@ def jitter(name, args, offset, rng, start=None):
     first = 211
     n = np.arange(samples)
     errors = []
+    envelopes = []
     for update in range(int(args.seconds * 1000)):
         index = first + update * samples + n
 
@@ -122,6 +129,7 @@ def jitter(name, args, offset, rng, start=None):
         error -= 0.5 * np.floor(2.0 * error + 0.5)
         if update >= args.settle * 1000:
             errors.append(TWO_PI * error)
+            envelopes.append(np.abs(prompt))
 
         phase = (nco[:, -1] + steps[:, -1].astype(np.int64)) & 0xFFFFFFFF
         if pending is not None:
@@ -135,12 +143,21 @@ def jitter(name, args, offset, rng, start=None):
         pending = np.floor(extended / 2.0 ** 16)
     errors = np.array(errors)
     errors -= errors.mean(axis=0)
-    return np.sqrt((errors ** 2).mean())
+
+    # C/N0 of the loop engine's envelope windows: twice the variance as noise, with the
+    # window bias B[5] and no low-ratio correction, which is negligible at 45 dB-Hz
+    envelopes = np.array(envelopes)
+    windows = len(envelopes) // 32
+    envelopes = envelopes[:windows * 32].reshape(windows, 32, channels)
+    mean = envelopes.mean(axis=1)
+    variance = envelopes.var(axis=1)
+    cn0 = 10.0 * np.log10((mean ** 2 - variance) / (2.0 * variance)) + 30.0 - 72.0 / 256.0
+    return np.sqrt((errors ** 2).mean()), cn0.mean()
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--schemes", default="plain16,dither16,dither32")
+    parser.add_argument("--schemes", default="plain16,dither16,pairs32,dither32")
     parser.add_argument("--loop", action="store_true", help="also run the PLL at each offset")
     parser.add_argument("--offsets", default="0,3,-3,12,-12,40,700", help="carrier offsets, Hz")
     parser.add_argument("--phases", default="", help="fixed start phases in cycles for 0 Hz runs")
@@ -166,15 +183,17 @@ def main():
     c = 10.0 ** (args.cn0 / 10.0)
     theory = np.sqrt(args.pll / c * (1.0 + 1.0 / (2.0e-3 * c)))
     print(f"PLL jitter at {args.cn0:g} dB-Hz, {args.pll:g} Hz, 1 ms, {args.fs / 1e6:g} Msps, "
-          f"{args.channels} channels of {args.seconds - args.settle:g} s: theory {theory:.4f} rad")
+          f"{args.channels} channels of {args.seconds - args.settle:g} s: theory {theory:.4f} rad. The C/N0 "
+          f"estimate should read {args.cn0:g} dB-Hz less the table's swept loss.")
     rng = np.random.default_rng(args.seed)
     for name in names:
-        for offset in [float(v) for v in args.offsets.split(",")]:
-            sigma = jitter(name, args, offset, rng)
-            print(f"{name:9} {offset:+7.1f} Hz  {sigma:.4f} rad  ratio {sigma / theory:.3f}", flush=True)
-        for start in [float(v) for v in args.phases.split(",") if v]:
-            sigma = jitter(name, args, 0.0, rng, start)
-            print(f"{name:9}    +0.0 Hz at phase {start:.5f}  {sigma:.4f} rad  ratio {sigma / theory:.3f}", flush=True)
+        runs = [(float(v), None) for v in args.offsets.split(",")]
+        runs += [(0.0, float(v)) for v in args.phases.split(",") if v]
+        for offset, start in runs:
+            sigma, cn0 = jitter(name, args, offset, rng, start)
+            where = f"{offset:+7.1f} Hz" + (f" at phase {start:.5f}" if start is not None else "")
+            print(f"{name:9} {where}  {sigma:.4f} rad  ratio {sigma / theory:.3f}  C/N0 estimate {cn0:.2f} dB-Hz",
+                  flush=True)
 
 
 if __name__ == "__main__":
