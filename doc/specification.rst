@@ -46,18 +46,28 @@ a phase after any number of visits equals uninterrupted accumulation.
 
 Sine and cosine come from a table of 32 entries. Its index adds a dither
 to the phase that depends only on the sample's offset ``s`` in its block
-(0 to 511). The dither ``D(s)`` is ``s`` with its nine bits reversed (bit
-``j`` of ``D`` is bit ``8-j`` of ``s``), and the index is the top five bits
-of a 12-bit sum:
+(0 to 511) and on the block's index ``b`` (the index of its first sample
+divided by 512). With ``R(x)`` the nine bits of ``x`` in reverse order
+(bit ``j`` of ``R(x)`` is bit ``8-j`` of ``x``), the dither is
 
-``k = ((PHI[31:20] + D(s)) mod 2^12) >> 7``
+``D(s, b) = R(s) XOR R((91*b) mod 512)``
 
-For example, lane 1 of group 0 (``s = 1``) has ``D = 256``, so its index
-is ``PHI[31:27] + 2`` modulo 32, and lane 0 of group 1 (``s = 8``) has
-``D = 32``. The dither spreads evenly over four table steps (1/8 cycle),
-and any 2^m consecutive offsets take 2^m evenly spaced dither values, so
-the phase error of the table averages out within an integration at any
-carrier rate, including zero.
+and the index is the top five bits of a 12-bit sum:
+
+``k = ((PHI[31:20] + D(s, b)) mod 2^12) >> 7``
+
+For example, in block 0 lane 1 of group 0 (``s = 1``) has ``D = 256``, so
+its index is ``PHI[31:27] + 2`` modulo 32, and lane 0 of group 1
+(``s = 8``) has ``D = 32``. In block 1 the second term is ``R(91) = 436``,
+so ``s = 0`` has ``D = 436`` and ``s = 1`` has ``D = 180``. The dither
+spreads evenly over four table steps (1/8 cycle). Any 2^m consecutive
+offsets that start at a multiple of 2^m take 2^m evenly spaced dither
+values, so the phase error of the table averages out within an
+integration, including at a carrier offset of zero. The second term
+changes the pattern from block to block. Without it a carrier whose phase
+advances by a multiple of a quarter cycle per block (``F`` a multiple of
+2^32/2048, every 1 kHz at 2.048 Msps) would meet the same pairs of phase
+and dither in every block, and the table's error would not average out.
 
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
 k      0    1    2    3    4    5    6    7    8    9    10   11   12   13   14   15
@@ -80,7 +90,7 @@ the dither spreads the index evenly over entries ``k`` to ``k+3``, and the
 table is chosen so that their sum points at that phase. Each such sum
 lies within 0.95 degrees of it and has a length of 10 to 11.3 (for
 ``k = 1`` it is (11, 2), at 10.3 degrees against 11.25). Averaged
-over the dither, the replica at a fixed phase is then within 0.97 degrees
+over the dither, the replica at a fixed phase is then within 1.06 degrees
 of ``PHI`` (0.54 degrees rms), its slope against the phase stays between
 0.82 and 1.06, and its length varies by 2.5% rms. The length matters as
 much as the angle, because at a carrier offset of a few hertz a change of
