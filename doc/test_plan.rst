@@ -276,7 +276,7 @@ pull_in_sweep_short    both PLL orders from +250 and -250 Hz with +0.5 and
 The C/N0 status check takes a channel's last four C/N0 windows (a window
 closes where the reported value changes) and compares their mean with the
 C/N0 of the prompt. That is the front-end model's C/N0 for the satellite
-less the carrier table's 0.36 dB, the quantization's 0.050 dB, the other
+less the carrier table's 0.39 dB, the quantization's 0.050 dB, the other
 satellites' power added to the noise and the code offset's
 ``20 log10(1 - |tau|)`` over the measurements inside each window. The mean error must lie
 within the loop engine specification's bias bound (0.5 dB, 0.6 dB at

@@ -828,7 +828,7 @@ int main(int argc, char **argv) {
   const std::string warnings = model.take_warnings();
   if (!warnings.empty()) std::printf("model warnings:\n%s", warnings.c_str());
 
-  // the prompt's C/N0: carrier table 0.36 dB, quantization 0.050 dB, the other
+  // the prompt's C/N0: carrier table 0.39 dB, quantization 0.050 dB, the other
   // satellites' power as noise and the code offset of the prompt
   const int row = periods == 1 ? 0 : periods == 2 ? 1 : periods == 4 ? 2 : periods == 5 ? 3 : periods == 10 ? 4 : 5;
   int failures = 0;
@@ -836,7 +836,7 @@ int main(int argc, char **argv) {
     Case &e = result[k];
     const int n = int(e.estimates.size());
     const double offset_loss = e.samples ? e.loss / e.samples : 0.0;
-    const double prompt = e.cn0 - 0.36 - 0.050 -
+    const double prompt = e.cn0 - 0.39 - 0.050 -
                           10.0 * std::log10(1.0 + (power - std::pow(10.0, e.cn0 / 10.0)) / kFs) + offset_loss;
     double mean = 0.0, spread = 0.0, variance = 0.0;
     for (double v : e.estimates) mean += v - prompt;

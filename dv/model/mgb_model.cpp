@@ -9,10 +9,10 @@ namespace mgb {
 
 namespace {
 
-constexpr int kCosTable[32] = {3,  3,  2,  3,  3,  3,  1,  1,  0,  0,  -1, -1, -3, -3, -3, -2,
-                               -3, -3, -2, -3, -3, -3, -1, -1, 0,  0,  1,  1,  3,  3,  3,  2};
-constexpr int kSinTable[32] = {0,  0,  1,  1,  3,  3,  3,  2,  3,  3,  2,  3,  3,  3,  1,  1,
-                               0,  0,  -1, -1, -3, -3, -3, -2, -3, -3, -2, -3, -3, -3, -1, -1};
+constexpr int kCosTable[32] = {2,  3,  3,  2,  3,  2,  2,  1,  1,  0,  0,  -1, -1, -2, -2, -3,
+                               -2, -3, -3, -2, -3, -2, -2, -1, -1, 0,  0,  1,  1,  2,  2,  3};
+constexpr int kSinTable[32] = {-1, 0,  0,  1,  1,  2,  2,  3,  2,  3,  3,  2,  3,  2,  2,  1,
+                               1,  0,  0,  -1, -1, -2, -2, -3, -2, -3, -3, -2, -3, -2, -2, -1};
 
 constexpr uint32_t kCountMask = 0xffffff;
 constexpr uint64_t kBlockMask = (uint64_t(1) << 55) - 1;
@@ -146,11 +146,20 @@ void Model::set_option(int option, int value) {
 int Model::sin_table(int k) { return kSinTable[k & 31]; }
 int Model::cos_table(int k) { return kCosTable[k & 31]; }
 
-// The top five bits of PHI[31:19] plus the bit-reversed block offset, modulo 2^13
-int Model::carrier_index(uint64_t phi, int offset) {
-  uint32_t dither = 0;
-  for (int j = 0; j < 9; ++j) dither |= uint32_t((offset >> (8 - j)) & 1) << j;
-  return int(((uint32_t(phi >> 19) + dither) & 0x1fff) >> 8);
+uint32_t Model::reverse9(uint32_t value) {
+  uint32_t reversed = 0;
+  for (int j = 0; j < 9; ++j) reversed |= ((value >> (8 - j)) & 1u) << j;
+  return reversed;
+}
+
+uint32_t Model::carrier_dither(int offset, uint64_t block) {
+  return reverse9(uint32_t(offset) & 511u) ^ reverse9(uint32_t((91u * uint64_t(block)) & 511u));
+}
+
+// The top five bits of PHI[31:20] plus the dither, modulo 2^12
+int Model::carrier_index(uint64_t phi, int offset, uint64_t block) {
+  const uint32_t top = uint32_t(phi >> 20) & 0xfffu;
+  return int(((top + carrier_dither(offset, block)) & 0xfffu) >> 7);
 }
 
 void Model::warn(const std::string &text) {
@@ -655,7 +664,7 @@ void Model::visit(int index, uint64_t block, bool lost, const BlockTag &tag) {
         const int byte = int((word >> (8 * lane)) & 0xff);
         const int level_i = 2 * sign_extend(uint64_t(byte & 0xf), 4) + 1;
         const int level_q = 2 * sign_extend(uint64_t(byte >> 4), 4) + 1;
-        const int k = carrier_index(ch.phi, n);
+        const int k = carrier_index(ch.phi, n, block);
         wipe_i[lane] = level_i * kCosTable[k] + level_q * kSinTable[k];
         wipe_q[lane] = level_q * kCosTable[k] - level_i * kSinTable[k];
       } else {

@@ -276,8 +276,12 @@ class Model {
 
   static int sin_table(int k);
   static int cos_table(int k);
-  // carrier table index of a sample with phase phi at offset 'offset' (0 to 511) of its block
-  static int carrier_index(uint64_t phi, int offset);
+  // the nine bits of a value in reverse order
+  static uint32_t reverse9(uint32_t value);
+  // carrier dither of the sample at offset 'offset' (0 to 511) of block 'block'
+  static uint32_t carrier_dither(int offset, uint64_t block);
+  // carrier table index of that sample at phase phi
+  static int carrier_index(uint64_t phi, int offset, uint64_t block);
 
  private:
   void emit_event(int code, int channel, int flags, int generation, uint64_t block,

@@ -1,5 +1,6 @@
 // Self-checks of the reference model against hand-computed cases and a brute-force sum
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -88,45 +89,111 @@ void test_tables() {
     check(std::abs(Model::cos_table(k)) <= 3 && std::abs(Model::sin_table(k)) <= 3, "table entry beyond 3");
     check(Model::cos_table(k + 8) == -Model::sin_table(k) && Model::sin_table(k + 8) == Model::cos_table(k),
           "entry k + 8 is not entry k turned by a quarter cycle");
-    const double c = Model::cos_table(k) + Model::cos_table(k + 1);
-    const double s = Model::sin_table(k) + Model::sin_table(k + 1);
+    double c = 0.0, s = 0.0;
+    for (int step = 0; step < 4; ++step) {
+      c += Model::cos_table(k + step);
+      s += Model::sin_table(k + step);
+    }
     double error = std::atan2(s, c) * 180.0 / M_PI - 11.25 * k;
     error -= 360.0 * std::floor(error / 360.0 + 0.5);
-    check(std::fabs(error) <= 0.7, "neighbour sum more than 0.7 degrees from k/32 cycle");
+    const double length = std::hypot(c, s);
+    check(std::fabs(error) <= 0.95, "sum of entries k to k + 3 more than 0.95 degrees from k/32 cycle");
+    check(length >= 10.0 - 1e-9 && length <= 11.32, "sum of entries k to k + 3 outside a length of 10 to 11.3");
   }
+  check(Model::cos_table(1) + Model::cos_table(2) + Model::cos_table(3) + Model::cos_table(4) == 11 &&
+            Model::sin_table(1) + Model::sin_table(2) + Model::sin_table(3) + Model::sin_table(4) == 2,
+        "sum of entries 1 to 4 is not (11, 2)");
 
-  // the examples: lane 1 of group 0 adds one step, lane 0 of group 1 adds 32
+  // the worked examples: R(91) = 436, so block 1 has D = 436 at s = 0 and 180 at s = 1
+  check(Model::reverse9(1) == 256 && Model::reverse9(8) == 32 && Model::reverse9(91) == 436, "bit reversal");
+  check(Model::carrier_dither(0, 0) == 0 && Model::carrier_dither(1, 0) == 256 && Model::carrier_dither(8, 0) == 32,
+        "dither in block 0");
+  check(Model::carrier_dither(0, 1) == 436 && Model::carrier_dither(1, 1) == 180, "dither in block 1");
   for (uint64_t top = 0; top < 32; ++top) {
-    check(Model::carrier_index(top << 27, 0) == int(top), "index at offset 0");
-    check(Model::carrier_index(top << 27 | 0x7ffffff, 1) == int((top + 1) & 31), "index at offset 1");
+    check(Model::carrier_index(top << 27, 0, 0) == int(top), "index at offset 0 of block 0");
+    check(Model::carrier_index(top << 27 | 0x7ffffff, 0, 0) == int(top), "index at offset 0 of block 0");
+    check(Model::carrier_index(top << 27, 1, 0) == int((top + 2) & 31), "index at offset 1 of block 0");
   }
-  check(Model::carrier_index(uint64_t(224) << 19, 8) == 1 && Model::carrier_index(uint64_t(223) << 19, 8) == 0,
-        "index at offset 8");
+  check(Model::carrier_index(uint64_t(96) << 20, 8, 0) == 1 && Model::carrier_index(uint64_t(95) << 20, 8, 0) == 0,
+        "index at offset 8 of block 0");
 
-  // at a fixed phase, averaged over the dither: angle within 0.70 degrees of PHI, 0.32 rms
-  double worst = 0.0, squares = 0.0;
-  for (uint32_t p = 0; p < 8192; ++p) {
+  // by hand: block 1 s = 0 (D = 436), block 1 s = 1 (D = 180), block 2 (R(182) = 218) s = 0
+  // and s = 3 (D = 384 ^ 218 = 346), block 6 (91 * 6 mod 512 = 34, R(34) = 136) s = 0
+  check(Model::carrier_index(0, 0, 1) == 3, "index 0 + 436 in block 1");
+  check(Model::carrier_index(uint64_t(75) << 20 | 0xfffff, 0, 1) == 3, "index 75 + 436 in block 1");
+  check(Model::carrier_index(uint64_t(76) << 20, 0, 1) == 4, "index 76 + 436 in block 1");
+  check(Model::carrier_index(0, 1, 1) == 1, "index 0 + 180 in block 1");
+  check(Model::carrier_index(uint64_t(4000) << 20, 1, 1) == 0, "index 4000 + 180 in block 1");
+  check(Model::carrier_index(uint64_t(0xdeadbeef) << 32 | uint64_t(4095) << 20, 1, 1) == 1, "index ignores PHI[63:32]");
+  check(Model::carrier_index(0, 0, 2) == 1, "index 0 + 218 in block 2");
+  check(Model::carrier_index(uint64_t(3900) << 20, 3, 2) == 1, "index 3900 + 346 in block 2");
+  check(Model::carrier_index(uint64_t(3000) << 20, 3, 2) == 26, "index 3000 + 346 in block 2");
+  check(Model::carrier_index(0, 0, 6) == 1 && Model::carrier_dither(0, 6) == 136, "index 0 + 136 in block 6");
+  check(Model::carrier_dither(5, 513) == Model::carrier_dither(5, 1), "block term of block 513");
+
+  // any 2^m consecutive offsets from a multiple of 2^m take 2^m evenly spaced values, in every block
+  for (uint64_t block = 0; block < 512; ++block) {
+    for (int m = 0; m <= 9; ++m) {
+      const int run = 1 << m;
+      for (int base = 0; base < 512; base += run) {
+        std::vector<uint32_t> values;
+        for (int s = base; s < base + run; ++s) values.push_back(Model::carrier_dither(s, block));
+        std::sort(values.begin(), values.end());
+        bool even = values[0] < uint32_t(512 / run);
+        for (int j = 1; j < run; ++j) even = even && values[j] - values[j - 1] == uint32_t(512 / run);
+        check(even, "dither run not evenly spaced");
+      }
+    }
+  }
+
+  // at a fixed phase, averaged over the dither of a block: angle within 1.06 degrees of the
+  // full phase (either end of a PHI[31:20] step), 0.54 degrees rms, slope 0.82 to 1.06 from
+  // one step to the next, length 2.5% rms
+  double worst = 0.0, squares = 0.0, length_sum = 0.0, length_squares = 0.0;
+  double slope_low = 1e9, slope_high = -1e9;
+  std::vector<double> angle(4096);
+  for (uint32_t p = 0; p < 4096; ++p) {
     double c = 0.0, s = 0.0;
     for (int offset = 0; offset < 512; ++offset) {
-      const int k = Model::carrier_index(uint64_t(p) << 19, offset);
+      const int k = Model::carrier_index(uint64_t(p) << 20, offset, 7);
       c += Model::cos_table(k);
       s += Model::sin_table(k);
     }
-    double error = std::atan2(s, c) * 180.0 / M_PI - 360.0 * p / 8192.0;
-    error -= 360.0 * std::floor(error / 360.0 + 0.5);
-    worst = std::max(worst, std::fabs(error));
-    squares += error * error;
+    angle[p] = std::atan2(s, c) * 180.0 / M_PI;
+    double ends[2];
+    for (int end = 0; end < 2; ++end) {
+      double error = std::atan2(s, c) * 180.0 / M_PI - 360.0 * (p + end) / 4096.0;
+      error -= 360.0 * std::floor(error / 360.0 + 0.5);
+      worst = std::max(worst, std::fabs(error));
+      ends[end] = error;
+    }
+    // the error is linear across the step
+    squares += (ends[0] * ends[0] + ends[0] * ends[1] + ends[1] * ends[1]) / 3.0;
+    const double length = std::hypot(c, s) / 512.0;
+    length_sum += length;
+    length_squares += length * length;
   }
-  const double rms = std::sqrt(squares / 8192.0);
-  std::printf("  dithered angle error %.3f degrees at worst, %.3f rms\n", worst, rms);
-  check(worst <= 0.70 && rms < 0.325, "dithered replica angle");
+  for (uint32_t p = 0; p < 4096; ++p) {
+    double step = angle[(p + 1) % 4096] - angle[p];
+    step -= 360.0 * std::floor(step / 360.0 + 0.5);
+    slope_low = std::min(slope_low, step / (360.0 / 4096.0));
+    slope_high = std::max(slope_high, step / (360.0 / 4096.0));
+  }
+  const double rms = std::sqrt(squares / 4096.0);
+  const double length_mean = length_sum / 4096.0;
+  const double length_rms = std::sqrt(length_squares / 4096.0 - length_mean * length_mean) / length_mean;
+  std::printf("  dithered angle error %.3f degrees at worst, %.3f rms, slope %.3f to %.3f, length %.2f%% rms\n",
+              worst, rms, slope_low, slope_high, 100.0 * length_rms);
+  check(slope_low >= 0.815 && slope_high < 1.065, "dithered replica slope");
+  check(worst <= 1.065 && std::fabs(rms - 0.54) < 0.005, "dithered replica angle");
+  check(std::fabs(length_rms - 0.025) < 0.0005, "dithered replica length");
 
-  // loss against an exact replica at an evenly sweeping phase, 0.36 dB
+  // loss against an exact replica at an evenly sweeping phase, 0.39 dB
   double gain_c = 0.0, gain_s = 0.0, power = 0.0;
-  for (uint32_t p = 0; p < 8192; ++p) {
-    const double theta = 2.0 * M_PI * p / 8192.0;
+  for (uint32_t p = 0; p < 4096; ++p) {
+    const double theta = 2.0 * M_PI * (p + 0.5) / 4096.0;
     for (int offset = 0; offset < 64; ++offset) {
-      const int k = Model::carrier_index(uint64_t(p) << 19, offset);
+      const int k = Model::carrier_index(uint64_t(p) << 20, offset, 3);
       const double c = Model::cos_table(k), s = Model::sin_table(k);
       // (c - js) exp(j theta)
       gain_c += c * std::cos(theta) + s * std::sin(theta);
@@ -134,10 +201,10 @@ void test_tables() {
       power += c * c + s * s;
     }
   }
-  const double count = 8192.0 * 64.0;
+  const double count = 4096.0 * 64.0;
   const double loss = -10.0 * std::log10((gain_c * gain_c + gain_s * gain_s) / (count * count) / (power / count));
   std::printf("  table loss %.3f dB\n", loss);
-  check(std::fabs(loss - 0.36) < 0.005, "table loss is not the specification's 0.36 dB");
+  check(std::fabs(loss - 0.39) < 0.005, "table loss is not the specification's 0.39 dB");
 }
 
 void test_ca() {
@@ -261,21 +328,22 @@ void test_constant_dump() {
             r.beat[3] == 1 && generation_of(r) == 1 && channel_of(r) == 5,
         "commit applied event");
   check(b.model.pop(kRingDump, r), "one dump");
-  // PHI = 0: k is 0 at even offsets and 1 at odd ones (D = 256), both COS 3 and SIN 0,
-  // so WI = 3 and WQ = 3 for each of 512 samples
+  // PHI = 0, so k = D >> 7, and the 512 dither values of a block give each k of 0 to 3 to
+  // 128 samples. Levels +1 and +1 give (WI, WQ) of (1, 3), (3, 3), (3, 3) and (3, 1), so
+  // each sum is 128 * 10 = 1280.
   check(r.beat[1] == 1024, "boundary sample index 1024");
-  for (int t = 0; t < 5; ++t) check(field_i(r, t) == 1536 && field_q(r, t) == 1536, "tap sums 1536, 1536");
+  for (int t = 0; t < 5; ++t) check(field_i(r, t) == 1280 && field_q(r, t) == 1280, "tap sums 1280, 1280");
   check(r.beat[7] == 102, "period index 102");
   check(flags_of(r) == 0 && generation_of(r) == 1 && channel_of(r) == 5, "dump header");
   check(!b.model.pop(kRingDump, r), "no other dump");
 
-  // levels -15 and +15 at k = 0 or 1: WI = -45, WQ = 45
+  // levels -15 and +15 at k = 0 to 3: WI of -45, -45, -45 and -15, WQ of 15, 45, 45 and 45
   b.code_i = -8;
   b.code_q = 7;
   b.run();  // block 3
-  check(b.model.pop(kRingDump, r) && r.beat[1] == 1536 && field_i(r, 0) == 1536, "block 2 dumped at 1536");
+  check(b.model.pop(kRingDump, r) && r.beat[1] == 1536 && field_i(r, 0) == 1280, "block 2 dumped at 1536");
   b.run();  // block 4
-  check(b.model.pop(kRingDump, r) && field_i(r, 0) == -45 * 512 && field_q(r, 4) == 45 * 512, "signed levels");
+  check(b.model.pop(kRingDump, r) && field_i(r, 0) == -150 * 128 && field_q(r, 4) == 150 * 128, "signed levels");
   std::string w = b.model.take_warnings();
   check(w.empty(), "no model warnings");
   if (!w.empty()) std::printf("%s", w.c_str());
@@ -289,17 +357,18 @@ void test_saturation() {
   mem.length = 1 << 20;
   b.model.set_signal(1, mem);
   b.code_i = 7;   // +15
-  b.code_q = -1;  // -1, WI = 45, WQ = -3
+  b.code_q = -1;  // -1, WI of 31, 45, 45 and 29, WQ of 13, -3, -3 and -17 at k = 0 to 3
   Commit c = memory_commit(0, 0, 0x80000000u);  // 2^21 samples per period = 4096 blocks
   c.cfg.int_periods = 2;
   c.track.int_count = 1;
   b.model.commit(c);
-  // boundary at sample 0, next at 2^22 samples: 45 * 2^22 passes 2^27 - 1 at sample 2982617
+  // boundary at sample 0, next at 2^22 samples. Every block adds 128 * 150 to I and
+  // 128 * -10 to Q, so I passes 2^27 - 1 near sample 3.58 million and Q ends at -2.5 * 2^22.
   for (int k = 0; k < 8193; ++k) b.run();
   Record r;
   check(b.model.pop(kRingDump, r), "dump after two periods");
   check(r.beat[1] == (uint64_t(1) << 22), "boundary at 2^22");
-  check(field_i(r, 0) == kAccMax && field_q(r, 0) == -3LL * (1 << 22), "I clamped, Q exact");
+  check(field_i(r, 0) == kAccMax && field_q(r, 0) == -5LL * (1 << 21), "I clamped, Q exact");
   check(flags_of(r) == 2, "saturated flag only");
 }
 
@@ -349,10 +418,14 @@ struct Reference {
       }
       if (!open) continue;
       const uint64_t phi = phi0 + (n - commit_sample) * uint64_t(int64_t(int32_t(carrier_rate)));
+      // D(s, b) = R(s) XOR R(91 b mod 512), spelled out apart from the model's own
+      const uint32_t block_term = uint32_t((91 * (n / 512)) % 512);
       uint32_t dither = 0;
-      for (int j = 0; j < 9; ++j)
-        if ((n % 512) >> j & 1) dither |= 256u >> j;
-      const int k = int(((((phi >> 19) & 0x1fff) + dither) & 0x1fff) >> 8);
+      for (int j = 0; j < 9; ++j) {
+        if ((n % 512) >> j & 1) dither ^= 256u >> j;
+        if (block_term >> j & 1) dither ^= 256u >> j;
+      }
+      const int k = int(((((phi >> 20) & 0xfff) + dither) & 0xfff) >> 7);
       const int s = samples[n];
       const int li = 2 * ((s & 8) ? (s & 15) - 16 : (s & 15)) + 1;
       const int sq = s >> 4;

@@ -491,13 +491,13 @@ real cn0_search_spread[6][5] = '{'{1.94, 0.58, 0.44, 0.41, 0.39}, '{2.25, 0.57, 
                                  '{1.34, 0.57, 0.44, 0.40, 0.39}, '{1.62, 0.56, 0.44, 0.40, 0.38}};
 
 // The C/N0 of the prompt is the signal's less the correlator's losses. The
-// dithered carrier table loses 0.36 dB against an exact replica at an evenly
+// dithered carrier table loses 0.39 dB against an exact replica at an evenly
 // sweeping phase (the specification, "Carrier NCO"), and the 4-bit samples
 // of a 6-level noise keep a gain of 0.988 against an rms of 5.962, 0.050 dB
 // (by integration over the Gaussian noise). The other satellites add their
 // power to the noise, and the code offset of the prompt takes 1 - |tau| off
 // the amplitude.
-localparam real CarrierTableLoss = 0.36;
+localparam real CarrierTableLoss = 0.39;
 localparam real QuantizationLoss = 0.050;
 
 // The front-end model's noise, per component, which no top-level test changes

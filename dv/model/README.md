@@ -121,9 +121,11 @@ after a discontinuity), and hardware
 loops inside the full model. It
 also checks the carrier table and its dither against the rules of the
 specification (entries within 3, each a quarter turn of the entry eight
-before it, neighbour sums within 0.7 degrees of their phase, the
-dithered angle within 0.70 degrees and 0.32 rms, the table's loss of
-0.36 dB, and the worked index examples), GPS C/A PRN 1 and 2 against the
+before it, sums of four neighbours within 0.95 degrees of their phase and
+10 to 11.3 long, the dithered angle within 1.06 degrees and 0.54 rms, its
+slope and length, the table's loss of 0.39 dB, the even spread of the
+dither over aligned runs in every block, and the worked and hand-computed
+index examples), GPS C/A PRN 1 and 2 against the
 phase-selector construction (PRN 1 starts 1100100000), the reload count of
 an L5-style register, the BOC formula, a hand-computed dump of a constant
 input, saturation over a long integration, commit, command, lost-block,
