@@ -61,7 +61,8 @@
 #         or more each): PLL and DLL thermal-noise jitter at 45 dB-Hz against
 #         theory, with the statistical error of each estimate, at the
 #         Dopplers of the test jitter and at carrier offsets of 0, +3, -3,
-#         +12 and -12 Hz (jitter_offset_*, PLL checked, DLL reported).
+#         +12, -12, +8000.3 and -8000.3 Hz (jitter_offset_*, PLL checked,
+#         DLL reported).
 # cn0-sweep  Top-level C/N0 estimates at 30 to 50 dB-Hz for every
 #         integration length, static and dynamic Doppler, eight windows of
 #         32 updates each against the specification's bound, outside CI.
@@ -213,7 +214,7 @@ run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
-JITTER_TESTS := jitter $(foreach o,0 p3 m3 p12 m12,jitter_offset_$(o))
+JITTER_TESTS := jitter $(foreach o,0 p3 m3 p12 m12 p8000.3 m8000.3,jitter_offset_$(o))
 
 jitter:
 	$(MAKE) --no-print-directory build-tb_top

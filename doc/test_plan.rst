@@ -345,9 +345,13 @@ Both figures were measured by ``make jitter`` (64,000 samples each, about
 A carrier offset near zero needs runs of its own, because the carrier
 phase then stays on one part of the carrier table for many integrations.
 ``make jitter`` also runs ``jitter_offset_0``, ``jitter_offset_p3``,
-``jitter_offset_m3``, ``jitter_offset_p12`` and ``jitter_offset_m12``, the
-same loops with all eight satellites at a carrier offset of 0, +3, -3, +12
-or -12 Hz. The PLL figure must lie within 20 % of theory at every offset,
+``jitter_offset_m3``, ``jitter_offset_p12``, ``jitter_offset_m12``,
+``jitter_offset_p8000.3`` and ``jitter_offset_m8000.3``, the same loops
+with all eight satellites at a carrier offset of 0, +3, -3, +12, -12,
++8000.3 or -8000.3 Hz. At 2.048 Msps a carrier of 8 kHz advances by a
+whole number of quarter cycles per block, so without the block term of the
+dither it would meet the same pairs of phase and dither in every block, and
+the extra 0.3 Hz moves it slowly across the table. The PLL figure must lie within 20 % of theory at every offset,
 with the same limit on its statistical error. The DLL figure is printed but
 not checked there. Near zero Doppler the code keeps one alignment with the
 sample clock for seconds (a C/A period is exactly 2,048 samples at

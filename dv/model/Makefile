@@ -54,8 +54,10 @@ recovery: $(BUILD)/mgb_loop_sweep
 
 # the runs of the jitter tests: the Dopplers of jitter, then every satellite at each
 # carrier offset of JITTER_OFFSETS (jitter_offset_*); SEED 22 is the seed of the
-# top-level bench's front end
-JITTER_OFFSETS ?= 0 3 -3 12 -12
+# top-level bench's front end. At 2.048 Msps 8000 Hz advances the carrier by a whole
+# number of quarter cycles per block, and the 0.3 Hz lets the phase drift slowly
+# across the table.
+JITTER_OFFSETS ?= 0 3 -3 12 -12 8000.3 -8000.3
 
 jitter: $(BUILD)/mgb_loop_sweep
 	@failed=0; \

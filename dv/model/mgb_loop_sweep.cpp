@@ -650,7 +650,11 @@ int run_jitter(unsigned seed, const std::vector<double> &offsets, long settle_ms
   std::string where = "dopplers=test";
   if (at_offset) {
     where = "offsets_hz=";
-    for (size_t j = 0; j < offsets.size(); ++j) where += (j ? "," : "") + std::to_string(int(std::lround(offsets[j])));
+    for (size_t j = 0; j < offsets.size(); ++j) {
+      char text[32];
+      std::snprintf(text, sizeof text, "%s%g", j ? "," : "", offsets[j]);
+      where += text;
+    }
   }
 
   // each channel alone
@@ -662,7 +666,7 @@ int run_jitter(unsigned seed, const std::vector<double> &offsets, long settle_ms
     for (double e : phase[k]) mean += e;
     mean /= double(phase[k].size());
     clear += unlocked[k];
-    std::printf("JITTER_CHANNEL channel=%d hz=%.0f pll_ratio=%.3f stat_error=%.3f mean_rad=%+.3f without_lock=%d\n", k,
+    std::printf("JITTER_CHANNEL channel=%d hz=%g pll_ratio=%.3f stat_error=%.3f mean_rad=%+.3f without_lock=%d\n", k,
                 hz[k], sigma / pll_theory, error, mean, unlocked[k]);
   }
   std::printf("JITTER %s pll_rad=%.5f theory_rad=%.5f ratio=%.3f stat_error=%.3f samples=%zu without_lock=%d\n",

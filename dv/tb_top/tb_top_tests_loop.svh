@@ -1522,12 +1522,13 @@ task automatic test_jitter();
 endtask
 
 // jitter_offset_<p|m><hertz>: the run of the test jitter with all eight
-// satellites at one carrier offset, such as jitter_offset_m12 at -12 Hz
-// (make jitter). The DLL is reported but not checked, because near zero
-// Doppler its error wanders slowly and 8 s leave too large a statistical
-// error.
+// satellites at one carrier offset, such as jitter_offset_m12 at -12 Hz or
+// jitter_offset_p8000.3 at +8000.3 Hz (make jitter). The DLL is reported but
+// not checked, because near zero Doppler its error wanders slowly and 8 s
+// leave too large a statistical error.
 function automatic bit parse_jitter_offset(string name, output real offset_hz);
   string digits;
+  int points;
   if (name == "jitter_offset_0") begin
     offset_hz = 0.0;
     return 1'b1;
@@ -1535,7 +1536,16 @@ function automatic bit parse_jitter_offset(string name, output real offset_hz);
   if (name.len() < 16 || name.substr(0, 13) != "jitter_offset_") return 1'b0;
   if (name[14] != "p" && name[14] != "m") return 1'b0;
   digits = name.substr(15, name.len() - 1);
-  foreach (digits[k]) if (digits[k] < "0" || digits[k] > "9") return 1'b0;
+  points = 0;
+  foreach (digits[k]) begin
+    if (digits[k] == ".") begin
+      if (k == 0 || k == digits.len() - 1) return 1'b0;
+      points++;
+    end else if (digits[k] < "0" || digits[k] > "9") begin
+      return 1'b0;
+    end
+  end
+  if (points > 1) return 1'b0;
   offset_hz = digits.atoreal() * (name[14] == "m" ? -1.0 : 1.0);
   return 1'b1;
 endfunction

@@ -140,7 +140,7 @@ top-level loop tests check: the C/N0 sweep against the specification's
 bound, the pull-in sweep with the switch to the tracking profile, the
 realignment from every offset, loss of lock and recovery, and the jitter
 runs (the test `jitter`, then the tests `jitter_offset_*` at each carrier
-offset of `JITTER_OFFSETS`, by default 0, 3, -3, 12 and -12 Hz, where the
+offset of `JITTER_OFFSETS`, by default 0, 3, -3, 12, -12, 8000.3 and -8000.3 Hz, where the
 DLL is only reported). Because the model is bit-exact with the engine, these runs show the
 engine's behaviour on the same kind of stimulus in minutes instead of
 hours. They are not a substitute for the top-level tests, which compare
