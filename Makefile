@@ -53,11 +53,16 @@
 #         window, by NumPy on the specified arithmetic (CN0_ARGS adds options).
 # pull-in-study  Pull-in of the FLL-assisted PLL from acquisition-grade
 #         starts with data bits, in floating point (PULL_IN_ARGS adds options).
+# dither-study  Phase error, slope and loss of the wipe-off's carrier table
+#         at fixed phases, in seconds. DITHER_ARGS=--loop adds the PLL jitter
+#         of each table at carrier offsets from 0 to 700 Hz, about 30 s per
+#         offset and table.
 # jitter  The top-level jitter tests at full length, outside CI (ten minutes
 #         or more each): PLL and DLL thermal-noise jitter at 45 dB-Hz against
 #         theory, with the statistical error of each estimate, at the
 #         Dopplers of the test jitter and at carrier offsets of 0, +3, -3,
-#         +12 and -12 Hz (jitter_offset_*, PLL checked, DLL reported).
+#         +12, -12, +8000.3 and -8000.3 Hz (jitter_offset_*, PLL checked,
+#         DLL reported).
 # cn0-sweep  Top-level C/N0 estimates at 30 to 50 dB-Hz for every
 #         integration length, static and dynamic Doppler, eight windows of
 #         32 updates each against the specification's bound, outside CI.
@@ -114,7 +119,7 @@ SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_H
 
 .PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim netlist-test netlist-test-rtl \
   netlist-case acq-model acq-peaks acq-budget \
-  acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study clean
+  acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study dither-study clean
 
 all: lint test elab
 
@@ -209,7 +214,7 @@ run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
-JITTER_TESTS := jitter $(foreach o,0 p3 m3 p12 m12,jitter_offset_$(o))
+JITTER_TESTS := jitter $(foreach o,0 p3 m3 p12 m12 p8000.3 m8000.3,jitter_offset_$(o))
 
 jitter:
 	$(MAKE) --no-print-directory build-tb_top
@@ -234,6 +239,9 @@ cn0-study:
 
 pull-in-study:
 	python3 dv/tb_loop/pull_in_study.py --seed $(SEED) $(PULL_IN_ARGS)
+
+dither-study:
+	python3 dv/tb_loop/dither_study.py --seed $(SEED) $(DITHER_ARGS)
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

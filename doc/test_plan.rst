@@ -296,7 +296,7 @@ pull_in_sweep_short    both PLL orders from +250 and -250 Hz with +0.5 and
 The C/N0 status check takes a channel's last four C/N0 windows (a window
 closes where the reported value changes) and compares their mean with the
 C/N0 of the prompt. That is the front-end model's C/N0 for the satellite
-less the carrier table's 0.36 dB, the quantization's 0.050 dB, the other
+less the carrier table's 0.39 dB, the quantization's 0.050 dB, the other
 satellites' power added to the noise and the code offset's
 ``20 log10(1 - |tau|)`` over the measurements inside each window. The mean error must lie
 within the loop engine specification's bias bound (0.5 dB, 0.6 dB at
@@ -368,9 +368,13 @@ worst command time of 21.89 µs after the epoch sample (channel 63,
 A carrier offset near zero needs runs of its own, because the carrier
 phase then stays on one part of the carrier table for many integrations.
 ``make jitter`` also runs ``jitter_offset_0``, ``jitter_offset_p3``,
-``jitter_offset_m3``, ``jitter_offset_p12`` and ``jitter_offset_m12``, the
-same loops with all eight satellites at a carrier offset of 0, +3, -3, +12
-or -12 Hz. The PLL figure must lie within 20 % of theory at every offset,
+``jitter_offset_m3``, ``jitter_offset_p12``, ``jitter_offset_m12``,
+``jitter_offset_p8000.3`` and ``jitter_offset_m8000.3``, the same loops
+with all eight satellites at a carrier offset of 0, +3, -3, +12, -12,
++8000.3 or -8000.3 Hz. At 2.048 Msps a carrier of 8 kHz advances by a
+whole number of quarter cycles per block, so without the block term of the
+dither it would meet the same pairs of phase and dither in every block, and
+the extra 0.3 Hz moves it slowly across the table. The PLL figure must lie within 20 % of theory at every offset,
 with the same limit on its statistical error. The DLL figure is printed but
 not checked there. Near zero Doppler the code keeps one alignment with the
 sample clock for seconds (a C/A period is exactly 2,048 samples at

@@ -491,13 +491,13 @@ real cn0_search_spread[6][5] = '{'{1.94, 0.58, 0.44, 0.41, 0.39}, '{2.25, 0.57, 
                                  '{1.34, 0.57, 0.44, 0.40, 0.39}, '{1.62, 0.56, 0.44, 0.40, 0.38}};
 
 // The C/N0 of the prompt is the signal's less the correlator's losses. The
-// dithered carrier table loses 0.36 dB against an exact replica at an evenly
+// dithered carrier table loses 0.39 dB against an exact replica at an evenly
 // sweeping phase (the specification, "Carrier NCO"), and the 4-bit samples
 // of a 6-level noise keep a gain of 0.988 against an rms of 5.962, 0.050 dB
 // (by integration over the Gaussian noise). The other satellites add their
 // power to the noise, and the code offset of the prompt takes 1 - |tau| off
 // the amplitude.
-localparam real CarrierTableLoss = 0.36;
+localparam real CarrierTableLoss = 0.39;
 localparam real QuantizationLoss = 0.050;
 
 // The front-end model's noise, per component, which no top-level test changes
@@ -1522,12 +1522,13 @@ task automatic test_jitter();
 endtask
 
 // jitter_offset_<p|m><hertz>: the run of the test jitter with all eight
-// satellites at one carrier offset, such as jitter_offset_m12 at -12 Hz
-// (make jitter). The DLL is reported but not checked, because near zero
-// Doppler its error wanders slowly and 8 s leave too large a statistical
-// error.
+// satellites at one carrier offset, such as jitter_offset_m12 at -12 Hz or
+// jitter_offset_p8000.3 at +8000.3 Hz (make jitter). The DLL is reported but
+// not checked, because near zero Doppler its error wanders slowly and 8 s
+// leave too large a statistical error.
 function automatic bit parse_jitter_offset(string name, output real offset_hz);
   string digits;
+  int points;
   if (name == "jitter_offset_0") begin
     offset_hz = 0.0;
     return 1'b1;
@@ -1535,7 +1536,16 @@ function automatic bit parse_jitter_offset(string name, output real offset_hz);
   if (name.len() < 16 || name.substr(0, 13) != "jitter_offset_") return 1'b0;
   if (name[14] != "p" && name[14] != "m") return 1'b0;
   digits = name.substr(15, name.len() - 1);
-  foreach (digits[k]) if (digits[k] < "0" || digits[k] > "9") return 1'b0;
+  points = 0;
+  foreach (digits[k]) begin
+    if (digits[k] == ".") begin
+      if (k == 0 || k == digits.len() - 1) return 1'b0;
+      points++;
+    end else if (digits[k] < "0" || digits[k] > "9") begin
+      return 1'b0;
+    end
+  end
+  if (points > 1) return 1'b0;
   offset_hz = digits.atoreal() * (name[14] == "m" ? -1.0 : 1.0);
   return 1'b1;
 endfunction

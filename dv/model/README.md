@@ -121,9 +121,11 @@ after a discontinuity), and hardware
 loops inside the full model. It
 also checks the carrier table and its dither against the rules of the
 specification (entries within 3, each a quarter turn of the entry eight
-before it, neighbour sums within 0.7 degrees of their phase, the
-dithered angle within 0.70 degrees and 0.32 rms, the table's loss of
-0.36 dB, and the worked index examples), GPS C/A PRN 1 and 2 against the
+before it, sums of four neighbours within 0.95 degrees of their phase and
+10 to 11.3 long, the dithered angle within 1.06 degrees and 0.54 rms, its
+slope and length, the table's loss of 0.39 dB, the even spread of the
+dither over aligned runs in every block, and the worked and hand-computed
+index examples), GPS C/A PRN 1 and 2 against the
 phase-selector construction (PRN 1 starts 1100100000), the reload count of
 an L5-style register, the BOC formula, a hand-computed dump of a constant
 input, saturation over a long integration, commit, command, lost-block,
@@ -138,7 +140,7 @@ top-level loop tests check: the C/N0 sweep against the specification's
 bound, the pull-in sweep with the switch to the tracking profile, the
 realignment from every offset, loss of lock and recovery, and the jitter
 runs (the test `jitter`, then the tests `jitter_offset_*` at each carrier
-offset of `JITTER_OFFSETS`, by default 0, 3, -3, 12 and -12 Hz, where the
+offset of `JITTER_OFFSETS`, by default 0, 3, -3, 12, -12, 8000.3 and -8000.3 Hz, where the
 DLL is only reported). Because the model is bit-exact with the engine, these runs show the
 engine's behaviour on the same kind of stimulus in minutes instead of
 hours. They are not a substitute for the top-level tests, which compare
