@@ -715,6 +715,7 @@ package mgb_pkg;
   typedef struct packed {
     logic [ChannelWidth-1:0]      channel;
     logic [BlockIndexWidth-1:0]   block;
+    logic [BlockOffsetWidth-1:0]  block_dither;
     logic [SlotWidth-1:0]         ring_slot;
     logic                         visit;
     logic                         stream;

@@ -249,6 +249,7 @@ module mgb_corr_datapath
   logic s2_latch_carry_q;
   logic [2:0] s2_latch_step_q;
   logic [GroupWidth-1:0] s2_group_q;
+  logic [BlockOffsetWidth-1:0] s2_block_dither_q;
   logic [Lanes-1:0][TablePhaseWidth-1:0] s2_phase_q;
   mgb_sample_t [Lanes-1:0] s2_samples_q;
   logic [NumTaps-1:0][Lanes-1:0] s2_replica_q;
@@ -290,6 +291,7 @@ module mgb_corr_datapath
     s2_latch_carry_q <= lane_phase[latch_lane][32];
     s2_latch_step_q <= slot_i[s1_slot_q].lane_step[latch_lane][LaneStepWidth-1:32];
     s2_group_q <= s1_group_q;
+    s2_block_dither_q <= slot_i[s1_slot_q].block_dither;
     for (int lane = 0; lane < Lanes; lane++) begin
       s2_phase_q[lane] <= lane_phase[lane][31-:TablePhaseWidth];
     end
@@ -329,19 +331,20 @@ module mgb_corr_datapath
       .SplitWidth(SplitWidth),
       .PartWidth (PartWidth)
   ) u_wipe (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (s2_valid_q),
-      .control_i(s2_control_q),
-      .group_i  (s2_group_q),
-      .phase_i  (s2_phase_q),
-      .samples_i(s2_samples_q),
-      .replica_i(s2_replica_q),
-      .split_i  (s2_split_q),
-      .valid_o  (s6_valid),
-      .control_o(s6_control),
-      .closing_o(s6_closing),
-      .opening_o(s6_opening)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (s2_valid_q),
+      .control_i     (s2_control_q),
+      .group_i       (s2_group_q),
+      .block_dither_i(s2_block_dither_q),
+      .phase_i       (s2_phase_q),
+      .samples_i     (s2_samples_q),
+      .replica_i     (s2_replica_q),
+      .split_i       (s2_split_q),
+      .valid_o       (s6_valid),
+      .control_o     (s6_control),
+      .closing_o     (s6_closing),
+      .opening_o     (s6_opening)
   );
 
   // Stage 6: saturating accumulators

@@ -122,6 +122,21 @@ module mgb_corr_preload
     return {low[StepLowWidth] ? high_carry : high, low[StepLowWidth-1:0]};
   endfunction
 
+  // Block term of the carrier dither, the nine bits of 91 b reversed. The
+  // stride is odd, so 512 consecutive blocks take every term once.
+  localparam logic [BlockOffsetWidth-1:0] DitherStride = BlockOffsetWidth'(91);
+
+  function automatic logic [BlockOffsetWidth-1:0] block_dither(
+      input logic [BlockOffsetWidth-1:0] block);
+    logic [BlockOffsetWidth-1:0] stride;
+    logic [BlockOffsetWidth-1:0] result;
+    stride = block * DitherStride;
+    for (int b = 0; b < BlockOffsetWidth; b++) begin
+      result[b] = stride[BlockOffsetWidth-1-b];
+    end
+    return result;
+  endfunction
+
   block_index_t block_index;
 
   // Preload staging
@@ -338,6 +353,7 @@ module mgb_corr_preload
       if (empty_block_i) begin
         visit_q <= '0;
         visit_q.block <= block_index;
+        visit_q.block_dither <= block_dither(block_index[BlockOffsetWidth-1:0]);
         visit_q.ring_slot <= tag_i.blk.slot;
         visit_q.lost <= (tag_i.blk.kind == BlockLost);
         visit_q.block_ready <= (tag_i.blk.kind == BlockReady);
@@ -349,6 +365,7 @@ module mgb_corr_preload
         visit_q <= '0;
         visit_q.channel <= channel_i;
         visit_q.block <= block_index;
+        visit_q.block_dither <= block_dither(block_index[BlockOffsetWidth-1:0]);
         visit_q.ring_slot <= tag_i.blk.slot;
         visit_q.visit <= 1'b1;
         visit_q.stream <= stream_q;
@@ -546,6 +563,13 @@ module mgb_corr_preload
   // A loop-init item goes with every applied commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    issue_i && visit_q.commit_applied |-> visit_q.loop_init);
+
+  // The dither term belongs to the visit's own block
+  logic [BlockOffsetWidth-1:0] issue_dither;
+  assign issue_dither = block_dither(visit_q.block[BlockOffsetWidth-1:0]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_i |-> visit_q.block_dither == issue_dither);
 
   // Lane steps are the multiples of the visit's carrier rate
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_step_check

@@ -1,11 +1,11 @@
 // Correlator carrier wipe-off and tap sums
 //
-// We add each lane's block-offset dither to its phase, look up the 3-bit
-// cosine and sine of the dithered phase, wipe the carrier off, and add the
-// lanes per tap with the replica sign into a closing sum for lanes before
-// the split and an opening sum for the rest. The stages run at one group
-// per cycle with no stall, and the accumulator control rides along
-// unchanged.
+// We add each lane's dither (its reversed block offset XOR the visit's block
+// term) to its phase, look up the 3-bit cosine and sine of the dithered
+// phase, wipe the carrier off, and add the lanes per tap with the replica
+// sign into a closing sum for lanes before the split and an opening sum for
+// the rest. The stages run at one group per cycle with no stall, and the
+// accumulator control rides along unchanged.
 module mgb_corr_wipe
   import mgb_pkg::*;
 #(
@@ -22,13 +22,14 @@ module mgb_corr_wipe
     input logic rst_ni,
 
     // Group with the top bits of its lane phases
-    input logic                                         valid_i,
-    input control_t                                     control_i,
-    input logic        [GroupWidth-1:0]                 group_i,
-    input logic        [     Lanes-1:0][PhaseWidth-1:0] phase_i,
-    input mgb_sample_t [     Lanes-1:0]                 samples_i,
-    input logic        [   NumTaps-1:0][     Lanes-1:0] replica_i,
-    input logic        [SplitWidth-1:0]                 split_i,
+    input logic                                          valid_i,
+    input control_t                                      control_i,
+    input logic        [ GroupWidth-1:0]                 group_i,
+    input logic        [DitherWidth-1:0]                 block_dither_i,
+    input logic        [      Lanes-1:0][PhaseWidth-1:0] phase_i,
+    input mgb_sample_t [      Lanes-1:0]                 samples_i,
+    input logic        [    NumTaps-1:0][     Lanes-1:0] replica_i,
+    input logic        [ SplitWidth-1:0]                 split_i,
 
     // Partial sums on each side of the split
     output logic                                                  valid_o,
@@ -71,7 +72,7 @@ module mgb_corr_wipe
     return sine(k + index_t'(8));
   endfunction
 
-  // Dither: the lane's offset in the block, bits reversed
+  // Offset term: the lane's offset in the block, bits reversed
   function automatic logic [DitherWidth-1:0] dither(input logic [GroupWidth-1:0] group,
                                                     input logic [LaneWidth-1:0] lane);
     logic [DitherWidth-1:0] offset;
@@ -98,7 +99,7 @@ module mgb_corr_wipe
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [DitherWidth-1:0] lane_dither;
-      lane_dither = dither(group_i, LaneWidth'(lane));
+      lane_dither = dither(group_i, LaneWidth'(lane)) ^ block_dither_i;
       index[lane] = IndexWidth'((phase_i[lane] + PhaseWidth'(lane_dither)) >> StepShift);
     end
   end
