@@ -173,7 +173,8 @@ Python 3 with NumPy.
 | The same with AXI ready at 10 % and snapshot dumps running | 28.50 µs in the block where all 64 channels dump and latch, 29.43 µs worst of 6 epochs | within 50 µs | `make test` (tb_top `acq_dump_slow_axi`) |
 | PLL phase jitter, 15 Hz loop, 45 dB-Hz | 0.02399 rad against 0.02195 rad of theory (ratio 1.093, statistical error 1.6 %) | within 20 % | `make jitter`, end to end on the loop engine before its latest lock, bit-sync and C/N0 changes |
 | DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | 0.003194 chip against 0.002870 chip of theory (ratio 1.113, statistical error 3.6 %) | within 20 % | `make jitter`, as above |
-| PLL and DLL jitter, short run on the current engine | ratio 0.948 (statistical error 8.2 %) and 0.865 (21 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
+| PLL and DLL jitter, short run on the current engine | ratio 1.068 (statistical error 9.0 %) and 0.991 (21.6 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
+| PLL jitter at carrier offsets of 0, ±3 and ±12 Hz, short run, pooled over eight channels | ratio 1.161 (statistical error 3.7 %) over 8,000 updates | within 20 % | `make test` (tb_top `jitter_low_short`) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order), lock held after the switch to tracking | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
 | The same over the full grid of starts, with the lock flag and bit sync after the switch to tracking | every case within its bound; the lock flag set again within 87 ms (second order) and 232 ms (third order) of the switch, bit sync 168 to 488 ms after it, over 120 runs of seeds 22, 1, 2 and 3 | lock within 1,000 ms and 2,500 ms, lock again within 250 ms, bit sync within 500 ms (loop engine document) | `make loop-model` |
 | C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 59 of 60 cases within the bound, worst mean error -1.58 dB at 30 dB-Hz (bound 2.28 dB) and +0.80 dB from 35 dB-Hz up (bound 1.37 dB); the other (20 ms, dynamic, 35 dB-Hz) closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
