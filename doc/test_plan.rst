@@ -372,24 +372,29 @@ channels. Pooled over them, its figure has a statistical error of about
 of the table at 3 Hz from the bound of 1.2.
 
 The same runs on the reference model with the front-end model
-(``make loop-model``, seed 22, the dithered carrier table) give these
-ratios to theory, with the statistical error of each:
+(``make loop-model``, seed 22, the carrier dither that changes from block
+to block) give these ratios to theory, with the statistical error of each:
 
-===================  ==============  =====================
-Run                  PLL             DLL
-===================  ==============  =====================
-``jitter``           1.118 (1.6 %)   1.211 (4.9 %)
-``jitter_offset_0``  1.088 (1.7 %)   1.025 (8.1 %), printed
-``_p3``              1.078 (1.5 %)   1.399 (8.3 %), printed
-``_m3``              1.115 (1.5 %)   1.139 (5.9 %), printed
-``_p12``             1.139 (1.6 %)   1.809 (10.6 %), printed
-``_m12``             1.068 (1.6 %)   2.239 (11.3 %), printed
-===================  ==============  =====================
+=========================  ==============  =====================
+Run                        PLL             DLL
+=========================  ==============  =====================
+``jitter``                 1.104 (1.6 %)   1.194 (3.6 %)
+``jitter_offset_0``        1.067 (1.5 %)   0.879 (4.9 %), printed
+``_p3``                    1.135 (1.5 %)   1.671 (10.4 %), printed
+``_m3``                    1.144 (1.5 %)   1.091 (4.8 %), printed
+``_p12``                   1.147 (1.6 %)   1.930 (9.1 %), printed
+``_m12``                   1.091 (1.5 %)   2.248 (10.6 %), printed
+``_p8000.3``               1.107 (1.4 %)   1.144 (3.9 %), printed
+``_m8000.3``               1.106 (1.5 %)   1.039 (3.7 %), printed
+=========================  ==============  =====================
 
-The DLL of ``jitter`` is over its bound there. On seeds 1, 2 and 3 it
-reads 1.168, 1.167 and 1.230. ``mgb_loop_sweep jitter SEED
-0,3,-3,12,-12,0,3,-3 300 1200``, the run of ``jitter_low_short``, reads
-1.113, 1.097, 1.102 and 0.981 on seeds 22, 1, 2 and 3. The 40.96 Msps latency tests measure a
+With the block term taken out of the dither, the PLL at +8000.3 and
+-8000.3 Hz reads 1.320 and 1.776, so these two runs fail without it. On
+seeds 1, 2 and 3 the DLL of ``jitter`` reads 1.200, 1.105 and 1.222, the
+last over its bound. ``mgb_loop_sweep jitter SEED 0,3,-3,12,-12,0,3,-3 300
+1200``, the run of ``jitter_low_short``, reads 1.162, 1.202, 1.175 and
+1.062 on seeds 22, 1, 2 and 3, so seed 1 is over the bound of 1.2.
+The 40.96 Msps latency tests measure a
 worst command time of 21.89 µs after the epoch sample (channel 63,
 ``loop_latency_64``) and a last measurement B response 22.95 µs after it
 (``meas_latency_hw``), both in ``make test``.
