@@ -15,18 +15,20 @@ def rotations(quadrant):
     return np.concatenate([first * 1j ** r for r in range(4)])
 
 
-# Each scheme: table as complex COS + j SIN, index bits, dither span in table steps
+# Each scheme: table as complex COS + j SIN, index bits, dither span in table steps, and
+# whether the dither has the block term
 SCHEMES = {
     # 16 entries at the sector centres, no dither
-    "plain16": (rotations([(3, 1), (2, 2), (2, 2), (1, 3)]), 4, 0),
+    "plain16": (rotations([(3, 1), (2, 2), (2, 2), (1, 3)]), 4, 0, False),
     # 16 entries whose neighbouring pairs sum to the phase, two steps of dither
-    "dither16": (np.roll(rotations([(3, 0), (2, 2), (2, 2), (0, 3)]), 1), 4, 2),
+    "dither16": (np.roll(rotations([(3, 0), (2, 2), (2, 2), (0, 3)]), 1), 4, 2, False),
     # 32 entries whose neighbouring pairs sum to the phase, two steps of dither
     "pairs32": (np.roll(rotations([(3, 0), (2, 1), (3, 1), (3, 3), (3, 3), (1, 3), (1, 2), (0, 3)]), 1),
-                5, 2),
+                5, 2, False),
     # the specified table: 32 entries whose runs of four sum to the phase, four steps of dither
+    # that changes from block to block
     "dither32": (np.roll(rotations([(3, 0), (2, 1), (3, 1), (2, 2), (2, 2), (1, 3), (1, 2), (0, 3)]), 2),
-                 5, 4),
+                 5, 4, True),
 }
 
 # The specification's table, to check the scheme against it
@@ -44,20 +46,23 @@ def bit_reverse(offset):
     return result
 
 
-def table_index(phase, offset, bits, span):
-    """Table index from the 32-bit phase fraction and the sample's block offset."""
+def table_index(phase, offset, block, bits, span, blocks):
+    """Table index from the 32-bit phase fraction, the sample's block offset and its block."""
     if span == 0:
         return phase >> (32 - bits)
     fraction = 9 - int(np.log2(span))
-    return (((phase >> (32 - bits - fraction)) + bit_reverse(offset)) >> fraction) & ((1 << bits) - 1)
+    dither = bit_reverse(offset)
+    if blocks:
+        dither = dither ^ bit_reverse((91 * block) % BLOCK)
+    return (((phase >> (32 - bits - fraction)) + dither) >> fraction) & ((1 << bits) - 1)
 
 
 def static(name, points=4096):
     """Replica averaged over a block at fixed phases: angle error, slope and loss."""
-    table, bits, span = SCHEMES[name]
+    table, bits, span, blocks = SCHEMES[name]
     offsets = np.arange(BLOCK)
     phase = np.arange(points, dtype=np.int64) << (32 - int(np.log2(points)))
-    entries = table[table_index(phase[:, None], offsets[None, :], bits, span)]
+    entries = table[table_index(phase[:, None], offsets[None, :], 0, bits, span, blocks)]
     replica = entries.mean(axis=1)
     power = (np.abs(entries) ** 2).mean(axis=1)
     theta = TWO_PI * phase / 2.0 ** 32
@@ -87,7 +92,7 @@ def gain(value):
 def jitter(name, args, offset, rng, start=None):
     """PLL phase jitter in rad of one-channel loops on the jitter profile, and the mean C/N0
     estimate of windows of 32 envelopes."""
-    table, bits, span = SCHEMES[name]
+    table, bits, span, blocks = SCHEMES[name]
     fs = args.fs
     samples = int(round(fs * 1.0e-3))
     channels = args.channels
@@ -116,7 +121,7 @@ def jitter(name, args, offset, rng, start=None):
             steps[:, boundary:] = pending[:, None]
         advance = np.concatenate([np.zeros((channels, 1)), np.cumsum(steps[:, :-1], axis=1)], axis=1)
         nco = (phase[:, None] + advance.astype(np.int64)) & 0xFFFFFFFF
-        entries = table[table_index(nco, index % BLOCK, bits, span)]
+        entries = table[table_index(nco, index % BLOCK, index // BLOCK, bits, span, blocks)]
 
         # prompt: signal wiped off, plus the noise of the same replica
         signal = TWO_PI * (truth[:, None] + offset * index / fs)
