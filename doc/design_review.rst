@@ -749,3 +749,68 @@ README's known issues.
      - low
      - List them.
      - Fixed in the document's issue-schedule section.
+
+Review of the dithered carrier table
+------------------------------------
+
+The carrier table and its dither (specification, "Carrier NCO") replaced
+a 16-entry table indexed by ``PHI[31:28]``, whose index stayed on one
+entry for many integrations at a carrier offset of a few hertz. Each
+version of the section was reviewed by a reviewer who had only the
+requirements and that text, and who worked the cases below with NumPy
+models of the table and floating-point loop and C/N0 simulations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run, and status
+   * - D1
+     - A 32-entry table dithered over two steps, whose neighbouring
+       pairs sum to the right angle: averaged over the dither, the
+       replica's length follows the phase from 2.55 to 4.24. At 1 to
+       12 Hz the prompt's envelope changes from one integration to the
+       next, and the C/N0 estimate reads 4.6 dB low at 45 dB-Hz (1 ms)
+       and 15 dB low at 20 ms.
+     - high
+     - A table whose runs of four entries sum to the phase with lengths
+       of 10 to 11.3, dithered over four steps (length 2.5 % rms).
+     - Fixed. ``tb_top`` test ``jitter_low_short`` checks the C/N0 of
+       every channel at 0, ±3 and ±12 Hz; it failed on the two-step
+       table (errors of -4.25 to +2.18 dB on five channels against a
+       2.04 dB bound).
+   * - D2
+     - The dither a function of the block offset alone, and a carrier
+       that advances by a multiple of a quarter cycle per block (``F`` a
+       multiple of 2^32/2048): every block meets the same pairs of phase
+       and dither. PLL jitter 1.66 to 1.78 times theory at -8 kHz and
+       2.15 to 2.22 at -16 kHz (2.048 Msps).
+     - medium
+     - XOR the reversed offset with the reversal of ``91 b mod 512``,
+       with ``b`` the block index. The reviewer's loop gave 1.04 to 1.08
+       at those rates and at 0 to 700 Hz.
+     - Fixed. ``make jitter`` and ``make loop-model`` run ±8,000.3 Hz at
+       4.096 Msps (a quarter cycle per block plus 0.3 Hz).
+   * - D3
+     - "Any 2^m consecutive offsets take 2^m evenly spaced dither
+       values" holds only for runs that start at a multiple of 2^m.
+     - low
+     - Say so.
+     - Fixed in the text.
+   * - D4
+     - The table's loss for C/N0 holds only when the phase sweeps about a
+       cycle per integration. At a fixed phase it is different.
+     - low
+     - Give both figures.
+     - Fixed in the text (0.39 dB swept, 0.24 to 0.51 dB at a fixed
+       phase).
+   * - D5
+     - The worst angle of the averaged replica was computed on the index
+       bits only. Against the full 32-bit phase it is 1.06 degrees.
+     - low
+     - Quote the full-phase figure.
+     - Fixed in the text.
