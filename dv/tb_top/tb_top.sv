@@ -18,9 +18,9 @@ module tb_top;
   localparam real FullFeHalfNs = 12.207;
   localparam real FastFeHalfNs = 2.0833;
 
-  // Rising edge of fe_clk_i, counted from the release of fe_rst_ni, that
-  // takes sample 0 when fe_valid_i is high there (interface, "Clocks and
-  // resets"). The front-end models present their first sample at this edge.
+  // First rising edge of fe_clk_i after the release of fe_rst_ni that may
+  // take a sample (interface, "Clocks and resets"). The front-end models
+  // present their first sample at this edge.
   localparam int unsigned FeFirstSampleEdge = 32;
 
   // ---------------------------------------------------------------- clocks

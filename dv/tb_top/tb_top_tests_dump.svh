@@ -182,7 +182,7 @@ function automatic int dump_compare(byte unsigned got[], byte unsigned want[], i
   for (int m = 0; m < count; m++) begin
     if (got[m] != want[m]) begin
       if (wrong < 8)
-        fail($sformatf("%s: point %0d (record %0d, byte %0d) is %02h, the capture formula gives %02h", what, m,
+        fail($sformatf("%s: point %0d (record %0d, byte %0d) is %02h, expected %02h", what, m,
                        m / 64, m % 64, got[m], want[m]));
       wrong++;
     end
@@ -308,7 +308,7 @@ task automatic dump_run(longint unsigned block, byte unsigned formula[], int wri
   dump_read_image(first, written, image, missing);
   expect_true(missing == 0, $sformatf("%s: %0d beats of written records never reached memory", what, missing));
   if (dump_compare(image, formula, 64 * written, what) == 0 && written > 0)
-    note($sformatf("%s: %0d records from WRITE_INDEX %0d, %0d points equal to the capture formula", what, written,
+    note($sformatf("%s: %0d records from WRITE_INDEX %0d, %0d points as expected", what, written,
                    first, 64 * written));
   for (int j = written; j < int'(dump_ring_size); j++) begin
     bit [39:0] addr;
