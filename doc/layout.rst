@@ -152,7 +152,7 @@ configuration).
 ===============  =========================  ========  ====================================
 Unit             Module                     Cells     Laid out as
 ===============  =========================  ========  ====================================
-timebase         ``mgb_timebase``            7,279    whole
+timebase         ``mgb_timebase``            7,237    whole
 ingest           ``mgb_ingest``             16,555    whole, with its crossing
 record           ``mgb_record``             27,215    whole
 host             ``mgb_host``               33,701    whole
@@ -200,52 +200,39 @@ missing or repeated slack line or an unparsed line fails the unit.
 Layout results
 --------------
 
-==============  ======  =====  ========  ======  ======  ===  ========  ========  ======
-Unit            Cells   Util   Area      Setup   Hold    DRC  Unrouted  Run time  Result
-                        %      um2       WC ps   BC ps
-==============  ======  =====  ========  ======  ======  ===  ========  ========  ======
-timebase        7,279   45.3   1,233     +502    +23     0    0         67 min    pass
-codegen_phase   9,994   43.5   1,372     +582    +38     0    0         158 min   pass
-acq_product     8,618   12.5   4,716     +517    -10     0    0         166 min   fail
-acq_product     8,618   12.5   4,731     +472    +4      0    0         74 min    pass
-==============  ======  =====  ========  ======  ======  ===  ========  ========  ======
+==============  ======  =====  ======  =====  =====  =====  =====  ===  ========  ========  ======
+Unit            Cells   Util   Area    Setup  Hold   Setup  Hold   DRC  Unrouted  Run time  Result
+                        %      um2     WC ps  WC ps  BC ps  BC ps
+==============  ======  =====  ======  =====  =====  =====  =====  ===  ========  ========  ======
+timebase        7,237   45.0   1,216   +614   +18    +733   +25    0    0         117 min   pass
+codegen_phase   9,994   43.5   1,372   +582   +26    +730   +38    0    0         158 min   pass
+acq_product     8,435   12.6   4,714   +505   +38    +680   +7     0    0         157 min   pass
+==============  ======  =====  ======  =====  =====  =====  =====  ===  ========  ========  ======
 
-These figures are from ``make pnr`` (``make pnr-timebase`` for the
-timebase) and ``syn/pnr_summary.py``. The run time is the sum of the flow's
-step times. Both units were laid out with about 30 other jobs on the eight
-cores, so their run times are several times those of a machine to
-themselves. The code NCO block was laid out on the design of this branch.
-Its worst hold slack at the slow corner is +26 ps and its worst setup
-slack at the fast corner +730 ps.
+These figures are from ``make pnr-<unit>`` and ``syn/pnr_summary.py``. The
+run time is the sum of the flow's step times. The three units were laid
+out beside each other, beside ``make synth`` and with the testbench builds
+of the machine at a load average of 20 to 45 on eight cores, so their run
+times are several times those of a machine to themselves.
 
-The acquisition product routed clean but missed hold by 9.7 ps at BC
-(6.5 ps at WC) on seven paths, all into the address and input pins of the
-2,048 x 39 spectrum RAM: from the address register (``position_q``)
-through one gate, and from two ``in_i`` ports. The RAM's clock pin is
-reached through six delay buffers that the clock tree inserts to balance
-the macro's internal clock delay, so it sees the edge about 25 ps after the launching
-flops, and the RAM asks for 50 ps of hold. The flow's hold repair after
-global routing aims at zero slack, and the routed wires took the last
-10 ps away. This is not a logic path that the RTL can shorten, so the fix
-is in the flow: ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 30 ps
-for this block, so that the repair after clock tree synthesis and global
-routing leaves that much room. Laid out again from clock tree synthesis
-with it (second ``acq_product`` row, whose run time counts the placement
-steps of the first run), the block passes with +4 ps of hold at BC and
-+39 ps at WC, and +472 ps of setup at WC.
+The acquisition product is laid out with ``HOLD_SLACK_MARGIN`` at 30 ps
+(``syn/config.mk``). Its worst hold paths end at the address and input pins
+of the 2,048 x 39 spectrum RAM, from the address register
+(``position_q``) through one gate and from two ``in_i`` ports. The RAM's
+clock pin is reached through six delay buffers that the clock tree inserts
+to balance the macro's internal clock delay, so it sees the edge about
+25 ps after the launching flops, and the RAM asks for 50 ps of hold. With
+the flow's hold repair aimed at zero slack the routed wires take about
+10 ps away and the block misses hold at BC, so the repair after clock tree
+synthesis and global routing aims 30 ps past zero. This is not a logic
+path that the RTL can shorten.
 
-The other units and blocks were laid out again on the design of this
-branch (the loop engine with its MAC operand registers, the acquisition
-product with its join stage and the ranking stage) with ``make pnr``, in
-two runs of three units each (``PNR_JOBS=3``, ``PNR_CORES=2``) from 04:30
-and 04:41. They shared the eight cores with the other jobs of the machine
-at a load average of 22 to 30 and with up to 17 GB in use by other builds,
-so every step ran several times slower than alone. Apart from the code
-NCO block and the acquisition product, none of them had finished when these results were written. The
-table gives the step each had reached two hours in, and the worst setup slack of the flow's own
-report after placement, clock tree synthesis or global routing at the
-slow corner (an estimate before detailed routing, not the figure of
-``syn/pnr_timing.tcl``).
+The other units have not been laid out to the end. Their last runs, on an
+earlier version of the design, reached these steps before they were
+stopped to leave the machine to other runs. The setup figure is the worst
+slack of the flow's own report at the slow corner after the step reached,
+an estimate before detailed routing rather than a figure of
+``syn/pnr_timing.tcl``.
 
 ===============  ======  ===================================  ============
 Unit             Cells   Step reached                         Setup, flow
@@ -256,21 +243,16 @@ ingest           18,060  detailed routing, stopped at 60 %    +440 ps
                          violations
 record           27,215  global routing                       +529 ps
 corr_datapath    29,968  global routing                       +404 ps
-host             33,719  clock tree synthesis (started        +622 ps
-                         again at 15 %)
+host             33,719  clock tree synthesis                 +622 ps
 ===============  ======  ===================================  ============
 
-The record writer, correlator datapath and host were stopped after 2 h 10
-min, before detailed routing, to leave memory for ``make synth`` (the
-three runs in detailed routing used 3.6 to 5.1 GB each), and the ingest
-was stopped after 2 h 30 min. None of the four could have finished before
-the machine was needed for other runs. Their finished steps are kept in
-their build folders, so ``make pnr-<unit>`` resumes each from the step it
-stopped in. The loop engine (47,217 cells) was not started, because the
-first three units had not finished and memory was taken by other builds.
-The FFT block (``acq_fft``, 62,188 cells) was not run: at about 18 GB it
-must run alone on the machine, which was shared with eight other sessions
-throughout.
+The three runs in detailed routing used 3.6 to 5.1 GB each. The loop
+engine (47,217 cells) has not been started, and the FFT block
+(``acq_fft``, 62,188 cells) needs about 18 GB and must run alone on the
+machine. The ingest and the correlator datapath have changed since those
+runs (the crossing's start after a front-end reset, the word stream to the
+capture and the dithered carrier table), and ``make pnr`` has not been run
+on them since.
 
 Netlist simulation
 ------------------

@@ -37,13 +37,16 @@ snapshot of the same sample stream.
 
 - Front-end port with valid, eight samples a word, an eight-deep
   Gray-pointer crossing at fixed latency, and a four-block sample ring.
-  A word that cannot be taken makes its block lost, never a slip.
+  Sample 0 is the first sample at the 32nd `fe_clk_i` edge after a
+  front-end reset, by when the crossing runs. A word that cannot be taken
+  makes its block lost, never a slip.
 - 64-bit sample index. Time-mark capture to the sample index, a pulse
   output on an exact sample with width and period, and measurement epochs
   tagged to a sample of a block.
 - 64 channels, five taps each at signed fractional-chip offsets, eight
   samples per cycle with a carrier phase per sample and 3-bit sine and
-  cosine, 28-bit saturating accumulators.
+  cosine from a 32-entry table, whose index is dithered by the sample's
+  place in its block and by the block, 28-bit saturating accumulators.
 - Two programmable LFSRs of up to 32 bits with reload counts, memory codes
   from a 128 Kbit code memory, square BOC subcarriers, an eight-entry
   signal table, chip rates up to one chip per sample.
@@ -138,7 +141,7 @@ very large function, so a new task needs the line too.
 | Top-level bench with coverage | 6.3 min at a load average of about 30 (12 min of CPU time) | 0.8 GB | 3.1 GB | `make build-tb_top COVERAGE=1`, the build that `make coverage` makes |
 
 `make test` took 30 minutes at a machine load average of about 28, most
-of it the 79 top-level tests, eight at a time.
+of it the top-level tests (79 then, 85 now), eight at a time.
 
 Outside CI:
 
@@ -171,13 +174,14 @@ Python 3 with NumPy.
 | The same with software loops, 60 % ready | 22.56 µs | within 50 µs | `make test` (tb_top `record_latency`) |
 | The same while snapshot dumps run back to back | 24.08 µs | within 50 µs | `make test` (tb_top `acq_dump_load`) |
 | The same with AXI ready at 10 % and snapshot dumps running | 28.50 µs in the block where all 64 channels dump and latch, 29.43 µs worst of 6 epochs | within 50 µs | `make test` (tb_top `acq_dump_slow_axi`) |
-| PLL phase jitter, 15 Hz loop, 45 dB-Hz | 0.02399 rad against 0.02195 rad of theory (ratio 1.093, statistical error 1.6 %) | within 20 % | `make jitter`, end to end on the loop engine before its latest lock, bit-sync and C/N0 changes |
-| DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | 0.003194 chip against 0.002870 chip of theory (ratio 1.113, statistical error 3.6 %) | within 20 % | `make jitter`, as above |
+| PLL phase jitter, 15 Hz loop, 45 dB-Hz | ratio 1.104 to theory (statistical error 1.6 %) | within 20 % | `make loop-model SEED=22` (the jitter run on the reference model, which every RTL test matches bit for bit); `make jitter` not run on the present carrier table |
+| DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | ratio 1.194 (statistical error 3.6 %); 1.200, 1.105 and 1.222 on seeds 1, 2 and 3 | within 20 % | `make loop-model`, as above |
+| PLL phase jitter at carrier offsets of 0, +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, 45 dB-Hz | ratios 1.067, 1.135, 1.144, 1.147, 1.091, 1.107 and 1.106 (statistical error 1.4 to 1.6 % each) | within 20 % at every offset | `make loop-model SEED=22`; `make jitter` runs the same cases on the RTL and was not run |
 | PLL and DLL jitter, short run on the current engine | ratio 1.068 (statistical error 9.0 %) and 0.991 (21.6 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
 | PLL jitter at carrier offsets of 0, ±3 and ±12 Hz, short run, pooled over eight channels | ratio 1.161 (statistical error 3.7 %) over 8,000 updates | within 20 % | `make test` (tb_top `jitter_low_short`) |
-| Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 273 to 309 ms (second order) and 471 to 505 ms (third order), lock held after the switch to tracking | within 1,000 ms and 2,500 ms (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
-| The same over the full grid of starts, with the lock flag and bit sync after the switch to tracking | every case within its bound; the lock flag set again within 87 ms (second order) and 232 ms (third order) of the switch, bit sync 168 to 488 ms after it, over 120 runs of seeds 22, 1, 2 and 3 | lock within 1,000 ms and 2,500 ms, lock again within 250 ms, bit sync within 500 ms (loop engine document) | `make loop-model` |
-| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 59 of 60 cases within the bound, worst mean error -1.58 dB at 30 dB-Hz (bound 2.28 dB) and +0.80 dB from 35 dB-Hz up (bound 1.37 dB); the other (20 ms, dynamic, 35 dB-Hz) closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
+| Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 282 and 333 ms (second order) and 539 and 1,102 ms (third order); after the switch to tracking the last measurement without the lock flag 11 to 65 ms after the switch, and the flag on every measurement from 250 ms on | lock within 1,000 ms and 2,500 ms, lock flag on every measurement from 250 ms after the switch (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
+| The same over the full grid of starts, with the lock flag and bit sync after the switch to tracking | every case within its bound: PLL lock in 28 to 389 ms (second order) and 23 to 758 ms (third order), the last measurement without the lock flag 54 ms (second order) and 72 ms (third order) after the switch, bit sync 194 to 491 ms after it, over 30 runs of seed 22 | lock within 1,000 ms and 2,500 ms, lock again within 250 ms, bit sync at the eighth data-bit change counted in lock, with no time bound (loop engine document) | `make loop-model SEED=22` |
+| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 58 of 60 cases within the bound; 4 ms with dynamic Doppler at 30 dB-Hz reads -2.69 dB against its bound of 2.30 dB, and 20 ms with dynamic Doppler at 35 dB-Hz closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt, on the ranking stage that was later removed (not rerun, see the known issues) | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model, on the ranking stage that was later removed (not rerun); the modeled rate with cell values is 96.65 % (standard error 0.28 %) | at least 95 | `make acq` (`acq_detect`), `make acq-peaks` |
 | Modeled detection at 40 dB-Hz, cell values | 96.65 % (standard error 0.28 %) on 4,000 held-out trials (seeds 201 to 204) | at least 98 % | `make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000` (acquisition document) |
@@ -185,7 +189,7 @@ Python 3 with NumPy.
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.4 % (5,696 of 5,730) and 97.6 % (2,030 of 2,080), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
-| Formal proofs | crossing unbounded (119 s), bounded check 2 s, cover 49 s; conservation at 21 cycles (90 s, and 218 s for the `reported` task), cover 23 s; scheduler visits at 44 cycles (589 s), cover 118 s; the per-block progress bound not proved (listed open, not run); 612 s in all with two jobs beside `make lint test elab` | every task passes | `make formal FORMAL_OPEN=skip` in `.ci/run` on a clean clone |
+| Formal proofs | crossing unbounded (158 s), bounded check 3 s, cover 187 s, the writer running by word 0 when the core side was released first (11 s) and its cover 142 s; conservation at 21 cycles (235 s, and 550 s for the `reported` task), cover 89 s; scheduler visits at 44 cycles (1,418 s), cover 350 s; the per-block progress bound not proved (listed open, not run); 1,636 s in all with two jobs beside `make lint test elab` | every task passes | `make formal FORMAL_OPEN=skip` in `.ci/run` on a clean clone |
 | Synthesis, full size, slow corner, before placement | 502,494 cells, 109,193 µm², 20 macros, 74 min and 2.7 GB | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +212 ps (ingest event count), 55 endpoints under 300 ps | 0 or more | `make synth` |
 | Worst setup slack, `fe_clk_i` at 24.414 ns | +15,805 ps | 0 or more | `make synth` |
@@ -200,16 +204,17 @@ that has since been removed, with the loop engine as it was before its
 changes. The coverage figures come from the runs of one
 `make test` with coverage on, read by the report of `make coverage`.
 
-Layout, from `make pnr` (`doc/layout.rst`). Setup is at the slow corner
-and hold at the fast one, at 480 MHz for `clk_i`. The runs shared the
-machine with other jobs, so their run times are several times those of a
-machine to themselves.
+Layout, from `make pnr-<unit>` (`doc/layout.rst`), at 480 MHz for
+`clk_i`, with setup and hold at the slow (WC) and fast (BC) corners. The
+runs shared the machine with other jobs, so their run times are several
+times those of a machine to themselves. The other units have not been
+laid out to the end.
 
-| Unit or block | Cells | Area | Utilization | Setup | Hold | DRC | Unrouted | Run time |
-|---|---|---|---|---|---|---|---|---|
-| timebase | 7,279 | 1,233 µm² | 45.3 % | +502 ps | +23 ps | 0 | 0 | 67 min |
-| codegen_phase (code NCO block) | 9,994 | 1,372 µm² | 43.5 % | +582 ps | +38 ps | 0 | 0 | 158 min |
-| acq_product, present design, with a 30 ps hold repair margin | 8,618 | 4,731 µm² | 12.5 % | +472 ps | +4 ps | 0 | 0 | 74 min |
+| Unit or block | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Run time |
+|---|---|---|---|---|---|---|---|---|---|---|
+| timebase | 7,237 | 1,216 µm² | 45.0 % | +614 ps | +18 ps | +733 ps | +25 ps | 0 | 0 | 117 min |
+| codegen_phase (code NCO block) | 9,994 | 1,372 µm² | 43.5 % | +582 ps | +26 ps | +730 ps | +38 ps | 0 | 0 | 158 min |
+| acq_product, with a 30 ps hold repair margin | 8,435 | 4,714 µm² | 12.6 % | +505 ps | +38 ps | +680 ps | +7 ps | 0 | 0 | 157 min |
 
 Every record of every test is compared bit for bit with the reference
 model, and every acquisition result with the NumPy model. The test plan is
@@ -264,8 +269,12 @@ in `doc/test_plan.rst`.
   `cn0_window = 5` with `cn0_extend`).
 - `cn0_short` fails, kept in the suite and listed in
   `dv/tb_top/known_failures.txt`: channel 3 (45 dB-Hz, 4 ms) reads a mean
-  C/N0 error of -1.81 dB over 4 windows against its bound of 1.49 dB. The
-  other four channels are within their bounds. That satellite lies
+  C/N0 error of -1.80 dB over 4 windows against its bound of 1.49 dB.
+  Channel 0 (30 dB-Hz, 2 ms, dynamic Doppler) closes no C/N0 window of the
+  one the test asks for, which it did with the 16-entry carrier table, so
+  the present table's larger loss (0.39 dB against 0.185 dB) is the likely
+  cause, as in the 4 ms case of `make loop-model` at 30 dB-Hz below. The
+  other three channels are within their bounds. Channel 3's satellite lies
   exactly 4 kHz from the 50 dB-Hz one, where the C/A cross-correlation
   does not average out. The estimate counts it as noise, while the test's
   truth counts the other satellites as white noise. On the reference model
@@ -281,17 +290,44 @@ in `doc/test_plan.rst`.
   transient of about 2.6 rad is past the Costas range, so the sweep's
   profile needs a change before it says anything of the engine. The other
   sweep tests and `make pull-in-sweep` were not run at the top level; the
-  full grids come from `make loop-model`, where 59 of 60 C/N0 cases meet
-  the bound (the other, 20 ms with dynamic Doppler at 35 dB-Hz, is the
-  same ramp case) and every pull-in case passes.
+  full grids come from `make loop-model`, where 58 of 60 C/N0 cases meet
+  the bound and every pull-in case passes. Of the two, 20 ms with dynamic
+  Doppler at 35 dB-Hz is the same ramp case. The other, 4 ms with dynamic
+  Doppler at 30 dB-Hz, reads -2.69 dB against its bound of 2.30 dB because
+  one of its ten windows reads zero. It failed on seeds 22 and 3 and
+  passed on seeds 1 and 2 with the present carrier table, and passed on all
+  four with the 16-entry table.
 - The status check of the hardware-loop tests takes the mean of a
   channel's last four C/N0 windows against the front-end model's C/N0 of
   the prompt, within the loop-engine document's bias plus three spreads
   over the square root of four. For window lengths that the document's
   table does not list, the spread is scaled by the square root of the
-  length ratio, which the document does not state. `make jitter` has not
-  been run on the current engine; its figures are from the engine before
-  the latest lock, bit-sync and C/N0 changes.
+  length ratio, which the document does not state.
+- Jitter with the dithered carrier table. `make jitter` (the full-length
+  runs on the RTL, the carrier offsets included) was not run on the
+  present table, so the jitter figures in the results come from the same
+  runs on the reference model. The DLL reads 1.194 times theory on seed 22
+  and 1.222 on seed 3, against the bound of 1.2, where the 16-entry table
+  gave 1.113. The table loses 0.39 dB against an exact replica when the
+  phase sweeps (0.185 dB before), which accounts for about 2 % of that.
+  The offset runs print the DLL but do not check it. With all eight
+  satellites at one carrier offset it reads 1.67, 1.09, 1.93 and 2.25 at
+  +3, -3, +12 and -12 Hz (statistical errors of 5 to 11 %).
+- `jitter_low_short`, the short form in `make test`, checks the PLL
+  figure pooled over its eight channels: 1.161 (statistical error 3.7 %).
+  Its channels at 0 Hz read 1.360 and 1.319 and one at -3 Hz 1.313, which
+  the test does not check one by one, while the full-length run at 0 Hz on
+  the model reads 1.067 over eight channels. The same short run on the
+  model reads 1.162, 1.202, 1.175 and 1.062 on seeds 22, 1, 2 and 3, so the
+  short form sits near its bound.
+- Some top-level tests run outside the clock range of the interface
+  ("Clocks and resets"): `acq_index_wide` and the acquisition stress run
+  speed `fe_clk_i` past `clk_i` to reach a large sample index quickly, and
+  `acq_capture_slot_busy` runs 32 channels at a sample rate at which a
+  block is shorter than their per-block progress bound, which is how it
+  makes blocks lost to busy slots without STOP. None of them resets the
+  front end while outside the range. `acq_capture_busy` still accepts an
+  aborted capture, although the capture now completes there.
 - A signal-table write in the two cycles just before a segment START
   cannot be produced from the AXI4-Lite port, so `acq_segment_start_race`
   tests writes from five cycles before the START and during the search.
