@@ -84,11 +84,12 @@ Endpoints under 300 ps                      55                          ``make s
 Wall time, peak memory                      74 min, 2.7 GB              ``make synth``
 ==========================================  ==========================  ===============
 
-These figures are for the design with the acquisition ranking stage
-removed, the sums-bank read registered ahead of its adder, the bit
-synchronizer's realignment count spread over two cycles, and the reworked
-C/N0 window and PLL lock test. The run shared the machine with other
-jobs. Yosys took 69 of the 74 minutes (ABC mapping 21 minutes of it) and
+These figures are for an earlier design, before the last change of the
+C/N0 window, the start of the sample count at the 32nd ``fe_clk_i`` edge,
+the crossed-word stream to the capture and the dithered carrier table.
+``make synth`` of the present design was started beside the unit layouts
+and the tests and was stopped in ABC mapping after 2 h 15 min, unfinished.
+The run of these figures shared the machine with other jobs. Yosys took 69 of the 74 minutes (ABC mapping 21 minutes of it) and
 used at most 2.7 GB. The worst slack of each unit, and its endpoints under
 300 ps, are:
 

@@ -194,11 +194,13 @@ Python 3 with NumPy.
 | Worst setup slack, `clk_i` at 2.083 ns | +212 ps (ingest event count), 55 endpoints under 300 ps | 0 or more | `make synth` |
 | Worst setup slack, `fe_clk_i` at 24.414 ns | +15,805 ps | 0 or more | `make synth` |
 
-The synthesis figures are for the design with the ranking stage removed,
-the sums-bank read registered, the bit synchronizer's realignment count
-over two cycles and the reworked C/N0 window, before the last change of
-the C/N0 window (a short path keeps the window), on a machine shared with
-other jobs (`doc/layout.rst` lists every endpoint under 300 ps). The
+The synthesis figures are for an earlier design, before the last change
+of the C/N0 window, the start of the sample count at the 32nd `fe_clk_i`
+edge, the crossed-word stream to the capture and the dithered carrier
+table (`doc/layout.rst` lists every endpoint under 300 ps). `make synth`
+of the present design was started beside the layouts and the tests and
+stopped in ABC mapping after 2 h 15 min, unfinished, to leave the machine
+to the tests. The
 acquisition figures of `make acq` come from a run on the ranking stage
 that has since been removed, with the loop engine as it was before its
 changes. The coverage figures come from the runs of one
