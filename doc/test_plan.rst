@@ -892,7 +892,7 @@ drawn for the correlator in its place. Row 26, the reset value of a flop
 that is written before its only read, survived and is waived. Two rows
 first survived with the test drawn for their unit, a slot release on a
 dropped word (row 12) and the epoch compare of the timebase (row 15), and
-now name the tests that kill them. Row 10 is waived: it fell on the
+now name the tests that kill them. Row 13 names line 208 of the timebase, where its statement moved when the hold-off of the sample count was added above it, because its text is no longer unique in the file. Row 10 is waived: it fell on the
 bookkeeping of an assertion, which is not part of the synthesized design.
 The draw now skips assertion sections.
 
