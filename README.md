@@ -188,7 +188,7 @@ Python 3 with NumPy.
 | Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search, before the ranking stage (not rerun) | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes) |
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
-| Coverage of `rtl/`, lines and branches | 99.4 % (5,696 of 5,730) and 97.6 % (2,030 of 2,080), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
+| Coverage of `rtl/`, lines and branches | 99.4 % (5,726 of 5,763) and 97.6 % (2,041 of 2,092), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
 | Formal proofs | crossing unbounded (158 s), bounded check 3 s, cover 187 s, the writer running by word 0 when the core side was released first (11 s) and its cover 142 s; conservation at 21 cycles (235 s, and 550 s for the `reported` task), cover 89 s; scheduler visits at 44 cycles (1,418 s), cover 350 s; the per-block progress bound not proved (listed open, not run); 1,636 s in all with two jobs beside `make lint test elab` | every task passes | `make formal FORMAL_OPEN=skip` in `.ci/run` on a clean clone |
 | Synthesis, full size, slow corner, before placement | 502,494 cells, 109,193 µm², 20 macros, 74 min and 2.7 GB | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +212 ps (ingest event count), 55 endpoints under 300 ps | 0 or more | `make synth` |
@@ -204,7 +204,9 @@ to the tests. The
 acquisition figures of `make acq` come from a run on the ranking stage
 that has since been removed, with the loop engine as it was before its
 changes. The coverage figures come from the runs of one
-`make test` with coverage on, read by the report of `make coverage`.
+`make test` with coverage on, read by the report of `make coverage`, in
+`.ci/run` on a clean clone, where `jitter_low_short` was stopped by hand
+before its end, so its data is not in them.
 
 Layout, from `make pnr-<unit>` (`doc/layout.rst`), at 480 MHz for
 `clk_i`, with setup and hold at the slow (WC) and fast (BC) corners. The
