@@ -383,9 +383,12 @@ in `doc/test_plan.rst`.
   its Verilator build was stopped in elaboration to free the machine.
 - Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a
   mutant of another elaboration check would build there.
-- `.ci/run` took 36.3 minutes on a clean clone with an empty HOME on an
-  8-core machine, against the half hour aimed at: `make lint test elab`
-  11.7 minutes (aim ten minutes), with the proofs beside it (10.2 minutes),
-  then `make coverage` 19.6 minutes, because it builds and runs every bench
-  again with coverage on, and `make mutants` 5.0 minutes (28 rows killed,
-  2 waived).
+- `.ci/run` took 87.5 minutes on a clean clone with an empty HOME on an
+  8-core machine that three layouts, a synthesis and other test runs
+  shared at a load average of 15 to 45, against the half hour aimed at:
+  `make lint test elab` 31.9 minutes (aim ten minutes), with the proofs
+  beside it (27.3 minutes), then `make coverage` 41.5 minutes, because it
+  builds and runs every bench again with coverage on, and `make mutants`
+  13.6 minutes. In that run `make mutants` failed on row 13 alone, whose
+  line the runner could no longer find; the row now names its moved line,
+  and `make mutants MUTANT_UNITS=timebase` kills rows 13 to 15.
