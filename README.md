@@ -141,7 +141,8 @@ very large function, so a new task needs the line too.
 | Top-level bench with coverage | 6.3 min at a load average of about 30 (12 min of CPU time) | 0.8 GB | 3.1 GB | `make build-tb_top COVERAGE=1`, the build that `make coverage` makes |
 
 `make test` took 30 minutes at a machine load average of about 28, most
-of it the top-level tests (79 then, 85 now), eight at a time.
+of it the top-level tests, eight at a time, when there were 79 of them
+(86 now).
 
 Outside CI:
 
