@@ -308,16 +308,30 @@ in `doc/test_plan.rst`.
   over the square root of four. For window lengths that the document's
   table does not list, the spread is scaled by the square root of the
   length ratio, which the document does not state.
-- Jitter with the dithered carrier table. `make jitter` (the full-length
-  runs on the RTL, the carrier offsets included) was not run on the
-  present table, so the jitter figures in the results come from the same
-  runs on the reference model. The DLL reads 1.194 times theory on seed 22
+- Jitter with the dithered carrier table. The full-length RTL runs of
+  `make jitter` were run on the present table except the two at
+  ±8,000.3 Hz: PLL 1.104 at the test's Dopplers and 1.067, 1.134, 1.143,
+  1.146 and 1.090 at 0, +3, -3, +12 and -12 Hz, DLL 1.196, each within the
+  requirement and equal to the model's figures in the results to the third
+  decimal. The DLL reads 1.194 times theory on seed 22
   and 1.222 on seed 3, against the bound of 1.2, where the 16-entry table
   gave 1.113. The table loses 0.39 dB against an exact replica when the
   phase sweeps (0.185 dB before), which accounts for about 2 % of that.
   The offset runs print the DLL but do not check it. With all eight
   satellites at one carrier offset it reads 1.67, 1.09, 1.93 and 2.25 at
   +3, -3, +12 and -12 Hz (statistical errors of 5 to 11 %).
+- Pull-in on the present carrier table: `make loop-model` on seeds 22, 1,
+  2 and 3 fails 3 of its 60 third-order runs, where the 16-entry table
+  passed all 120 runs. In two the lock flag is last clear 266 and 270 ms
+  after the switch to tracking, past the 250 ms of the loop engine
+  document, and in one a channel loses lock 872 ms after it. Seed 22 alone,
+  the figures in the results, passes every run, and `pull_in_sweep_short`
+  passes on the RTL. The loop engine document's pull-in figures are still
+  those of the 16-entry table.
+- Satellites a few hertz apart in carrier offset disturb each other's PLL
+  with the present table: on the model, eight satellites at 0, ±3 and
+  ±12 Hz together read 1.216 pooled and 1.39 on one 0 Hz channel. No test
+  covers it and the cause is not known.
 - `jitter_low_short`, the short form in `make test`, checks the PLL
   figure pooled over its eight channels: 1.161 (statistical error 3.7 %).
   Its channels at 0 Hz read 1.360 and 1.319 and one at -3 Hz 1.313, which
