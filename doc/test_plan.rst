@@ -16,7 +16,50 @@ All benches run in Verilator with assertions on, random initial state
 Benches
 -------
 
-===============  ========================================================
+===============  ===============================================================
+Bench            What it checks
+===============  ===============================================================
+tb_crossing      The sample crossing and the handshake: random clock ratios in
+                 both directions, every word read once and in order, drops only
+                 when full or not running, the fixed latency, each side reset
+                 alone in mid-traffic and an access in the first cycle after.
+tb_regs          Every macro of ``sw/include/mgb_regs.h`` against the package
+                 constants and against the host unit driven through the
+                 header's own offsets. Before the bench, a script compares
+                 the header with the register map tables of the interface
+                 document: every register address at every index and every
+                 field's position and width, and every header address and
+                 profile field must be in the tables.
+tb_prim          The shared primitives ``mgb_normalize`` (the loop engine's
+                 width, the widest value, and narrow widths sent exhaustively)
+                 and ``mgb_tag_pipe`` at two latencies.
+tb_plant         The testbench's own front-end model, AXI4-Lite BFM and AXI4
+                 memory model, before they are trusted at the top level.
+model            The reference model alone: carrier table and dither, C/A
+                 codes, reloads, BOC, a hand-computed dump, events, and 200
+                 random channels against a brute-force sum. For the loop
+                 engine: its tables, the CORDIC against ``atan2``, the MAC,
+                 reciprocal and logarithm against their stated bounds, the
+                 discriminators against double-precision formulas, filter
+                 step responses, bit sync on a synthetic bit stream, and
+                 hardware loops inside the full model.
+tb_loop_arith    The loop engine's arithmetic units bit for bit against an
+                 independent C++ implementation, with random gaps and resets
+                 in mid-traffic (loop engine document, "Arithmetic units").
+tb_loop          ``mgb_loop`` alone against the loop model, with a signal model
+                 of one satellite per channel driven by the engine's commands.
+tb_corr          ``mgb_correlator`` with ``mgb_codegen`` against the model, with
+                 a ring model that refuses reads in ring-write cycles.
+tb_corr_reduced  The same suite on the correlator of the layout
+                 (``syn/units/mgb_correlator_reduced.sv``, 16 channels and two
+                 commit entries), with the model set to the same counts.
+tb_fft           The forward and inverse FFT against the acquisition model's
+                 vectors, a chained round trip and a reset in mid-frame
+                 (acquisition document).
+tb_top           ``mgb_top`` with the front-end model, host BFM, memory model,
+                 record checker and sample-conservation checker.
+===============  ===============================================================
+
 Loop engine bench tests
 -----------------------
 
