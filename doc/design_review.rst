@@ -313,8 +313,9 @@ host registers were brought to their targets.
    * - C1
      - Satellites at 45 dB-Hz and 10 Hz Doppler read 37 to 41 dB-Hz. The
        estimate used the in-phase amplitude ``|iP|``, so the residual
-       phase (the three-level carrier table steps it at low Doppler)
-       counted as noise: 15 degrees rms cost 2.9 dB at 45 dB-Hz.
+       phase counted as noise. The carrier table of the time (16 entries
+       indexed by ``PHI[31:28]``) stepped that phase at low Doppler, and
+       15 degrees rms cost 2.9 dB at 45 dB-Hz.
      - high
      - The window sums the prompt's CORDIC envelope and takes out the
        noise along the signal, with a window-bias table and a low-ratio
