@@ -473,9 +473,9 @@
     endtask
 
     // C/N0 at 45 and 38 dB-Hz while the carrier phase wanders by a sawtooth of 12 degrees peak
-    // that steps once per integration and repeats every six, as the three-level carrier table
-    // gives near zero Doppler. At 1 ms a window holds 256 updates and is evaluated at the update
-    // after it. The mean of 12 windows must lie within the specification's 0.3 dB plus three
+    // that steps once per integration and repeats every six. The loop cannot follow it, and the
+    // estimate must not count the residual phase as noise. At 1 ms a window holds 256 updates
+    // and is evaluated at the update after it. The mean of 12 windows must lie within the specification's 0.3 dB plus three
     // standard errors of the mean (0.58 dB spread at these levels at most, so 0.8 dB in all) of
     // the signal's C/N0, and no window may be off by more than five spreads (2.9 dB).
     task automatic test_cn0_phase();
