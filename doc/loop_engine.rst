@@ -560,11 +560,12 @@ and from 2 ms on none reaches 30 dB-Hz. A residual phase error does not
 enter the envelope. Amplitude wander from one integration to the next
 does count as noise, so a test states the wander its prompt has.
 
-**Bound.** Against the C/N0 of the prompt (the signal's C/N0 less the
-correlator's losses: the three-level carrier table, the sample
-quantization and the code offset of the prompt), the mean of ``K``
-windows is within 0.3 dB (0.6 dB at 30 dB-Hz) plus three times the
-spread of the tables over ``sqrt(K)``, for every entry of both tables,
+**Bound.** The C/N0 of the prompt is the signal's C/N0 less the
+correlator's losses, which are the carrier table's loss for a prompt
+(specification, "Carrier NCO"), the sample quantization and the code
+offset of the prompt. Against it, the mean of ``K`` windows is within
+0.3 dB (0.6 dB at 30 dB-Hz) plus three times the spread of the tables
+over ``sqrt(K)``, for every entry of both tables,
 ``cn0_window = 5`` and ``cn0_extend`` set, with 3,845 LSB of noise per
 component of a 1 ms integration before the tap shift, the level of the
 study. At lower levels the truncation of the CORDIC weighs more on the
