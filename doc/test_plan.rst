@@ -392,22 +392,11 @@ deviation is compared with thermal-noise theory (Kaplan and Hegarty,
 
 Each figure must lie within 20 % of theory. Its statistical error comes from
 the spread of variances over batches of 0.25 s (PLL) and 2 s (DLL), and
-must be below 7 %. The test prints both figures with their ratio to theory
-and that error.
-
-=================  ====================  ====================  =====  ===========
-Figure             Measured              Theory                Ratio  Stat. error
-=================  ====================  ====================  =====  ===========
-PLL phase jitter   0.02399 rad (1.37°)   0.02195 rad (1.26°)   1.093  1.6 %
-DLL code jitter    0.003194 chip         0.002870 chip         1.113  3.6 %
-=================  ====================  ====================  =====  ===========
-
-Both figures were measured by ``make jitter`` (64,000 samples each, about
-16 minutes on a loaded machine) on the 16-entry carrier table that the
-present table replaced. The 40.96 Msps latency tests measure a
-worst command time of 21.89 µs after the epoch sample (channel 63,
-``loop_latency_64``) and a last measurement B response 22.95 µs after it
-(``meas_latency_hw``), both in ``make test``.
+must be below 7 %. The test prints both figures, each over 64,000
+samples, with their ratio to theory and that error. The 40.96 Msps latency
+tests measure a worst command time of 21.89 µs after the epoch sample
+(channel 63, ``loop_latency_64``) and a last measurement B response
+22.95 µs after it (``meas_latency_hw``), both in ``make test``.
 
 A carrier offset near zero needs runs of its own, because the carrier
 phase then stays on one part of the carrier table for many integrations.
@@ -435,12 +424,11 @@ pair has the cross-correlation of -1 (out of 1023) for lags within two
 chips of its offset, and the testbench checks this before it starts.
 ``jitter_low_short`` is the CI form with the five offsets on the eight
 channels. Pooled over them, its figure has a statistical error of about
-4 %, enough to tell the 3.9 times theory of a loop that follows the steps
-of the table at 3 Hz from the bound of 1.2.
+4 %.
 
 The same runs on the reference model with the front-end model
-(``make loop-model``, seed 22, the carrier dither that changes from block
-to block) give these ratios to theory, with the statistical error of each:
+(``make loop-model SEED=22``) give these ratios to theory, with the
+statistical error of each:
 
 =========================  ==============  =====================
 Run                        PLL             DLL
@@ -461,7 +449,7 @@ seeds 1, 2 and 3 the DLL of ``jitter`` reads 1.200, 1.105 and 1.222, the
 last over its bound. ``mgb_loop_sweep jitter SEED 0,3,-3,12,-12,0,3,-3 300
 1200``, the run of ``jitter_low_short``, reads 1.162, 1.202, 1.175 and
 1.062 on seeds 22, 1, 2 and 3, so seed 1 is over the bound of 1.2.
-``make jitter`` itself was not run on the present carrier table.
+The figures of ``make jitter`` on the RTL are in the README's results.
 
 Top-level acquisition tests
 ---------------------------
