@@ -282,23 +282,39 @@ exact with the engine, by the pull-in sweep of ``make loop-model`` (the
 front-end model at 40 dB-Hz with data bits, starts of -250, -125, 0,
 +125 and +250 Hz and code errors of -0.5, 0 and +0.5 chip, the switch to
 the 1 ms tracking profile 100 ms into a lasting lock, 1.3 s of tracking
-after it). On seeds 22, 1, 2 and 3 (120 runs) the PLL lock flag was clear
-only in the first updates after the switch, whose loop-init clears it:
-its last clear measurement came at most 87 ms after the switch with the
-second-order PLL and 232 ms with the third-order one (95% within 16 and
-46 ms), and from 250 ms after the switch to the end it was set in every
-measurement. Bit sync came 168 to 440 ms after the switch with the
-second-order PLL and 168 to 488 ms with the third-order one. The sweep
-prints both figures for each run (``unlocked_after_switch``,
-``last_unlocked_ms`` and ``sync_after_switch_ms``).
+after it). For each run the sweep prints the start of the lasting lock
+(``lock_ms``), the number of measurements after the switch with the lock
+flag clear (``unlocked_after_switch``), the last of them
+(``last_unlocked_ms``) and the first with bit sync
+(``sync_after_switch_ms``). Over ``make loop-model`` with ``SEED`` 22, 1,
+2 and 3 (60 runs of each PLL order) they are:
+
+=============================================  =================  ==================
+Figure                                         Second-order PLL   Third-order PLL
+=============================================  =================  ==================
+Lasting PLL lock from the start                21 to 475 ms       19 to 1,209 ms
+Last clear lock flag after the switch          1 to 100 ms        1 to 222 ms in 57
+                                                                  runs, 266, 270 and
+                                                                  872 ms in three
+Flag set in every measurement from 250 ms on   every run          57 runs
+Bit sync after the switch                      173 to 461 ms      194 to 491 ms
+=============================================  =================  ==================
+
+The loop-init of the switch clears the lock flag, so the flag is clear in
+the first updates after it. In two third-order runs it is clear in 79 and
+117 measurements up to 266 and 270 ms after the switch (seed 1 from
+-125 Hz and seed 3 from -250 Hz, both with no code error). In a third
+(seed 3, +125 Hz and -0.5 chip) it drops again 872 ms after the switch.
+Seed 22 alone passes all 30 of its runs.
 
 So with data bits at 40 dB-Hz, a channel started within half a bin of the
 carrier and half a chip of the code on the example's pull-in profile
 reaches PLL lock within 1 s with the second-order PLL and within 2.5 s
 with the third-order one. After a switch to the tracking profile its lock
-flag is set again within 250 ms.
-These bounds hold for the runs above, with a margin of 18 ms over
-the worst run, and are not derived beyond them.
+flag is set again within 250 ms. These bounds are not derived beyond the
+runs above. Every run meets the lock bounds. After the switch every
+second-order run meets the 250 ms, while two third-order runs miss it and
+a third loses the flag later, so the sweep fails those three.
 
 Bit sync after the switch has no bound in time, because it depends on the
 data. The loop-init of the commit clears the histogram, and sync comes
