@@ -276,9 +276,8 @@ in `doc/test_plan.rst`.
   `dv/tb_top/known_failures.txt`: channel 3 (45 dB-Hz, 4 ms) reads a mean
   C/N0 error of -1.80 dB over 4 windows against its bound of 1.49 dB.
   Channel 0 (30 dB-Hz, 2 ms, dynamic Doppler) closes no C/N0 window of the
-  one the test asks for, which it did with the 16-entry carrier table, so
-  the present table's larger loss (0.39 dB against 0.185 dB) is the likely
-  cause, as in the 4 ms case of `make loop-model` at 30 dB-Hz below. The
+  one the test asks for, where the carrier table's loss of 0.39 dB is the
+  likely cause, as in the 30 dB-Hz cases of `make loop-model` below. The
   other three channels are within their bounds. Channel 3's satellite lies
   exactly 4 kHz from the 50 dB-Hz one, where the C/A cross-correlation
   does not average out. The estimate counts it as noise, while the test's
@@ -295,13 +294,15 @@ in `doc/test_plan.rst`.
   transient of about 2.6 rad is past the Costas range, so the sweep's
   profile needs a change before it says anything of the engine. The other
   sweep tests and `make pull-in-sweep` were not run at the top level; the
-  full grids come from `make loop-model`, where 58 of 60 C/N0 cases meet
-  the bound and every pull-in case passes. Of the two, 20 ms with dynamic
-  Doppler at 35 dB-Hz is the same ramp case. The other, 4 ms with dynamic
-  Doppler at 30 dB-Hz, reads -2.69 dB against its bound of 2.30 dB because
-  one of its ten windows reads zero. It failed on seeds 22 and 3 and
-  passed on seeds 1 and 2 with the present carrier table, and passed on all
-  four with the 16-entry table.
+  full grids come from `make loop-model`, where on seed 22 58 of 60 C/N0
+  cases meet the bound and every pull-in case passes. Of the two, 20 ms
+  with dynamic Doppler at 35 dB-Hz is the same ramp case, and it passes on
+  seeds 1, 2 and 3. The other, 4 ms with dynamic Doppler at 30 dB-Hz,
+  reads -2.69 dB against its bound of 2.30 dB because one of its ten
+  windows reads zero. It fails on seeds 22 and 3 (-2.92 dB against
+  2.32 dB on seed 3) and passes on seeds 1 and 2. On seed 2 the 1 ms case
+  with dynamic Doppler at 30 dB-Hz fails the same way, -2.91 dB against
+  2.28 dB with one of its twelve windows at zero.
 - The status check of the hardware-loop tests takes the mean of a
   channel's last four C/N0 windows against the front-end model's C/N0 of
   the prompt, within the loop-engine document's bias plus three spreads
@@ -314,20 +315,17 @@ in `doc/test_plan.rst`.
   1.146 and 1.090 at 0, +3, -3, +12 and -12 Hz, DLL 1.196, each within the
   requirement and equal to the model's figures in the results to the third
   decimal. The DLL reads 1.194 times theory on seed 22
-  and 1.222 on seed 3, against the bound of 1.2, where the 16-entry table
-  gave 1.113. The table loses 0.39 dB against an exact replica when the
-  phase sweeps (0.185 dB before), which accounts for about 2 % of that.
-  The offset runs print the DLL but do not check it. With all eight
+  and 1.222 on seed 3, against the bound of 1.2. The offset runs print the
+  DLL but do not check it. With all eight
   satellites at one carrier offset it reads 1.67, 1.09, 1.93 and 2.25 at
   +3, -3, +12 and -12 Hz (statistical errors of 5 to 11 %).
-- Pull-in on the present carrier table: `make loop-model` on seeds 22, 1,
-  2 and 3 fails 3 of its 60 third-order runs, where the 16-entry table
-  passed all 120 runs. In two the lock flag is last clear 266 and 270 ms
-  after the switch to tracking, past the 250 ms of the loop engine
-  document, and in one a channel loses lock 872 ms after it. Seed 22 alone,
-  the figures in the results, passes every run, and `pull_in_sweep_short`
-  passes on the RTL. The loop engine document's pull-in figures are still
-  those of the 16-entry table.
+- Pull-in after the switch to tracking: `make loop-model` on seeds 22, 1,
+  2 and 3 fails 3 of its 60 third-order runs (loop engine document,
+  pull-in section). In two the lock flag is last clear 266 and 270 ms
+  after the switch, past the 250 ms of the loop engine document, and in
+  one a channel loses lock 872 ms after it. Every second-order run passes.
+  Seed 22 alone, the figures in the results, passes every run, and
+  `pull_in_sweep_short` passes on the RTL.
 - Satellites a few hertz apart in carrier offset disturb each other's PLL
   with the present table: on the model, eight satellites at 0, ±3 and
   ±12 Hz together read 1.216 pooled and 1.39 on one 0 Hz channel. No test
