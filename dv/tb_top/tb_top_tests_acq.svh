@@ -48,6 +48,9 @@ localparam int AcqEvCaptureCancelled = 16;
 localparam int AcqPoints = 8192;
 localparam int AcqIrqBit = 8;
 localparam real AcqFastFeHalfNs = 2.0833;
+// About 476 MHz. A half period equal to the core clock's would put the
+// edges of both clocks at the same instants for the whole run.
+localparam real AcqRunUpFeHalfNs = 1.05;
 localparam real AcqBudgetCycles = 30.0e-3 * 480.0e6;
 
 // ---------------------------------------------------------------- settings
@@ -1040,8 +1043,9 @@ task automatic test_acq_capture_busy();
 endtask
 
 // Capture and search past sample 2^24 (block 32,768), about 0.4 s after a
-// front-end reset at 40.96 Msps. The front end runs at 960 MHz up to there,
-// which no channel could follow, and then slows down for the capture.
+// front-end reset at 40.96 Msps. No channel is enabled, so up to there
+// fe_clk_i runs just below clk_i, the fastest that the interface allows,
+// with a sample at every edge, and then slows down for the capture.
 task automatic test_acq_index_wide();
   /*verilator no_inline_task*/
   acq_result_t want[$];
@@ -1049,7 +1053,7 @@ task automatic test_acq_index_wide();
   acq_bring_up(1'b1);
   acq_find_script();
   acq_watchdog(64'd40_000_000);
-  fe_half = AcqFastFeHalfNs / 4.0;
+  fe_half = AcqRunUpFeHalfNs;
   while (fe_samples() < 64'd16_777_216 + 64'd2048) fe_cycles(4096);
   fe_half = AcqFastFeHalfNs;
   fe_cycles(1024);
