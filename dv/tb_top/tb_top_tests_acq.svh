@@ -990,14 +990,14 @@ task automatic test_acq_throughput();
 endtask
 
 // Blocks lost to busy ring slots while STOP holds the correlator inside the
-// capture window. The crossing still delivers every word, so the capture
-// may complete, and then its snapshot must hold exactly the samples fed to
-// the engine. If it aborts instead, it must report the word that ended it.
+// capture window. The crossing still delivers every word and the word index
+// has no gap, so the capture must complete, and its snapshot must hold
+// exactly the samples fed to the engine.
 task automatic test_acq_capture_busy();
   /*verilator no_inline_task*/
   acq_result_t want[$];
   longint unsigned block, word;
-  bit [31:0] status, slot_busy;
+  bit [31:0] status, slot_busy, lo, hi;
   int outcome;
   mgb_record_t rec;
   acq_bring_up(1'b1);
@@ -1013,30 +1013,37 @@ task automatic test_acq_capture_busy();
   while (fe_samples() < 512 * (block + 62)) @(posedge fe_clk);
   reg_write(RegCtrl, 32'h0);
   acq_wait_capture(outcome);
+  acq_read_status(status);
   reg_read(RegSlotBusy, slot_busy);
-  note($sformatf("%0d blocks lost to busy slots inside the capture, outcome %0d", slot_busy, outcome));
+  note($sformatf("%0d blocks lost to busy slots inside the capture, outcome %0d, status %08h", slot_busy, outcome,
+                 status));
   expect_true(slot_busy >= 4, $sformatf("SLOT_BUSY %0d, the STOP lost too few blocks", slot_busy));
+  expect_true(outcome == AcqOutcomeComplete && status[AcqSnapshotValidBit],
+              $sformatf("capture across busy slots ended with outcome %0d, status %08h, expected complete (1) and SNAPSHOT_VALID",
+                        outcome, status));
   if (outcome == AcqOutcomeComplete) begin
+    reg_read(AcqSnapshotIndexLo, lo);
+    reg_read(AcqSnapshotIndexHi, hi);
+    expect_true({hi, lo} == 512 * block, $sformatf("SNAPSHOT_INDEX %0d, expected %0d", {hi, lo}, 512 * block));
     acq_wait_collect();
     expect_true(acq_samples.size() == acq_sample_count, "snapshot samples missing");
     acq_start();
     acq_expected(want);
     acq_wait_search(status);
+    expect_true(status[AcqDoneBit] && !status[AcqAbortedBit] && int'(status[21:16]) == 1,
+                $sformatf("status %08h after the search across busy slots", status));
     acq_check(want, 1, 1'b0, "search across busy slots");
     expect_true(acq_codes_matched == 1, "search across busy slots did not match the model");
   end else begin
+    // the word that ended the capture, for the failure report
     acq_collect = 1'b0;
-    expect_true(outcome == AcqOutcomeGap, $sformatf("capture outcome %0d across busy slots", outcome));
-    acq_start(AxilSlvErr);
     core_cycles(2000);
     acq_drain_events();
-    if (acq_events.size() == 0) fail("no capture-aborted event");
-    else begin
-      rec = acq_events.pop_front();
+    if (acq_events.size() != 0) begin
+      rec = strip(acq_events.pop_front());
       word = rec.beat3;
-      expect_true(int'(rec.beat2[7:0]) == AcqEvCaptureAborted && rec.beat1 == word / 64 &&
-                  word >= 64 * (block + 50) && word <= 64 * (block + 63), $sformatf("capture-aborted event %s",
-                                                                                    show(strip(rec))));
+      note($sformatf("capture across busy slots ended by event %s, word %0d (block %0d, %0d blocks after B)",
+                     show(rec), word, word / 64, word / 64 - block));
     end
     acq_expect_no_event("capture across busy slots");
   end

@@ -206,7 +206,10 @@ endtask
 // ---------------------------------------------------------------- acq_capture_too_fast
 // Words that come faster than the boxcar takes them: first a front end at
 // four core cycles a word, with no word lost, then the burst in which the
-// crossing releases its FIFO after a core-clock stall inside the snapshot
+// crossing releases its FIFO after a core-clock stall inside the snapshot.
+// The first case runs fe_clk_i at twice clk_i, outside the interface's
+// clock range, because inside it words come at least eight core cycles
+// apart and no steady stream can outrun the boxcar.
 task automatic test_acq_capture_too_fast();
   /*verilator no_inline_task*/
   acq_result_t want[$];
