@@ -222,26 +222,30 @@ task automatic test_acq_capture_stopped();
   expect_true(value == 0, $sformatf("FIFO_DROPS %0d, the word stream had a real gap", value));
 endtask
 
-// Channels whose visits take longer than a block at the fast front end's
-// rate, so the correlator falls behind and blocks find their ring slot busy
-// without STOP. A block lasts 1,024 core cycles, below the progress bound of
-// 32 channels, so the rate is above the interface's allowed sample rate for
-// them, and only that can lose a block to a busy slot without STOP. The
-// words still come 16 core cycles apart, as the capture needs, and a
-// capture across the lost blocks must complete with every sample.
+// Blocks lost to busy ring slots without STOP, inside the clock range. Eight
+// channels have a progress bound of 768 cycles, within the 1,024 core cycles
+// of a block at the fast front end, so they keep up. A core-clock stall of
+// 200 blocks then drops words, and every block skipped by the gap is lost
+// and visited at once, so the correlator falls behind the stream and later
+// blocks find their ring slot busy. A capture armed after the gap runs
+// across those blocks on an unbroken word stream and must complete with
+// every sample.
+localparam int unsigned SlotBusyChannels = 8;
+localparam int unsigned SlotBusyStallBlocks = 200;
+
 task automatic test_acq_capture_slot_busy();
   /*verilator no_inline_task*/
-  int unsigned channels = 32;
   int prns[8] = '{1, 4, 9, 13, 17, 22, 27, 30};
-  bit [31:0] status, lo, hi, value;
-  longint unsigned done, block, busy_before, busy_start, busy_end;
+  bit [31:0] status, lo, hi;
+  longint unsigned done, block, stall_at, busy_before, busy_start, busy_end, busy_after;
+  longint unsigned drops_before, drops_after, drops_end;
   int outcome;
   int unsigned tries = 0;
   acq_bring_up(1'b1);
   acq_find_script();
   dump_ring_setup(200);
   add_ca_sats(8);
-  for (int c = 0; c < int'(channels); c++) begin
+  for (int c = 0; c < int'(SlotBusyChannels); c++) begin
     wait_commit_room();
     read_block_index(done);
     commit_ca(c, c % 8, prns[c % 8], done + 4);
@@ -251,16 +255,25 @@ task automatic test_acq_capture_slot_busy();
     reg_read(RegChanEnableLo, lo);
     reg_read(RegChanEnableHi, hi);
     tries++;
-  end while ({hi, lo} != (64'd1 << channels) - 1 && tries < 200);
-  expect_true({hi, lo} == (64'd1 << channels) - 1, $sformatf("channel enables %08h_%08h", hi, lo));
+  end while ({hi, lo} != (64'd1 << SlotBusyChannels) - 1 && tries < 200);
+  expect_true({hi, lo} == (64'd1 << SlotBusyChannels) - 1, $sformatf("channel enables %08h_%08h", hi, lo));
+
+  // inside the bound nothing is lost
+  read_counter(RegSlotBusy, busy_before);
+  read_counter(RegFifoDrops, drops_before);
+  fe_cycles(8 * 512);
+  read_counter(RegSlotBusy, busy_start);
+  note($sformatf("%0d channels: %0d blocks lost to busy slots in 8 blocks before the stall", SlotBusyChannels,
+                 busy_start - busy_before));
+  expect_true(busy_start == busy_before, "blocks lost to busy slots with the correlator inside its bound");
+
+  // stall and backlog
+  stall_at = fe_samples() + 256;
+  seg_stall(stall_at, stall_at + 512 * SlotBusyStallBlocks);
+  core_cycles(100);
+  read_counter(RegSlotBusy, busy_before);
   reg_read(RegStatus, status);
   expect_true(!status[StatusStoppedBit], $sformatf("STATUS %08h, STOPPED without STOP", status));
-
-  read_counter(RegSlotBusy, busy_before);
-  fe_cycles(8 * 512);
-  read_counter(RegSlotBusy, value);
-  note($sformatf("%0d channels: %0d blocks lost to busy slots in 8 blocks", channels, value - busy_before));
-  expect_true(value > busy_before, "no block lost to a busy slot, the case is not reached");
 
   acq_decimation = 1;
   acq_shift = 0;
@@ -268,12 +281,14 @@ task automatic test_acq_capture_slot_busy();
   acq_arm(block);
   wait_samples(512 * block);
   read_counter(RegSlotBusy, busy_start);
+  read_counter(RegFifoDrops, drops_after);
   wait_samples(512 * (block + 16));
   read_counter(RegSlotBusy, busy_end);
   acq_wait_capture(outcome);
   acq_read_status(status);
-  note($sformatf("%0d blocks lost to busy slots inside the snapshot, capture outcome %0d", busy_end - busy_start,
-                 outcome));
+  note({$sformatf("core clock stopped for %0d blocks: SLOT_BUSY grew by %0d up to B = %0d and by %0d inside the ",
+                  SlotBusyStallBlocks, busy_start - busy_before, block, busy_end - busy_start),
+        $sformatf("snapshot, capture outcome %0d, status %08h", outcome, status)});
   expect_true(busy_end - busy_start >= 4, $sformatf("only %0d blocks of the snapshot lost to busy slots",
                                                     busy_end - busy_start));
   expect_true(outcome == AcqOutcomeComplete && status[AcqSnapshotValidBit],
@@ -283,6 +298,26 @@ task automatic test_acq_capture_slot_busy();
   else acq_collect = 1'b0;
   acq_drain_events();
   acq_expect_no_event("capture across busy slots");
-  reg_read(RegFifoDrops, value);
-  expect_true(value == 0, $sformatf("FIFO_DROPS %0d, the word stream had a real gap", value));
+
+  // The drops of the stall are counted one per cycle from the word after
+  // the gap, long before the end of the snapshot, and nothing is dropped
+  // after them.
+  read_counter(RegFifoDrops, drops_end);
+  note($sformatf("FIFO_DROPS grew by %0d over the stall, %0d at B, %0d after the dump", drops_end - drops_before,
+                 drops_after - drops_before, drops_end - drops_before));
+  expect_true(drops_end > drops_before, "the stall dropped no word, so no gap made the backlog");
+  expect_true(drops_end - drops_before <= 64 * SlotBusyStallBlocks + 8,
+              $sformatf("FIFO_DROPS grew by %0d, more than the stall's %0d words", drops_end - drops_before,
+                        64 * SlotBusyStallBlocks));
+
+  // the correlator catches up
+  tries = 0;
+  do begin
+    read_counter(RegSlotBusy, busy_start);
+    fe_cycles(8 * 512);
+    read_counter(RegSlotBusy, busy_after);
+    tries++;
+  end while (busy_after != busy_start && tries < 50);
+  note($sformatf("SLOT_BUSY %0d in all, steady over 8 blocks after %0d tries", busy_after - busy_before, tries));
+  expect_true(busy_after == busy_start, "the correlator never caught up after the backlog");
 endtask
