@@ -452,10 +452,11 @@ acq_capture_lost       a capture across words dropped by the crossing (core
                        START, a late ARM is refused with its event, CANCEL
                        ends a capture without one, and a new capture is then
                        searched
-acq_capture_busy       blocks lost to busy ring slots (STOP held) inside the
-                       capture window. A capture that completes must match
-                       the model on the samples fed, one that aborts must
-                       report the word that ended it
+acq_capture_busy       at least four blocks lost to busy ring slots (STOP
+                       held) inside the capture window. The word stream has
+                       no gap, so the capture must complete with
+                       SNAPSHOT_VALID and its snapshot index, and its search
+                       must match the model on the samples fed
 acq_busy               START refused without a snapshot, while a capture is
                        armed, with bins 0 or 65, codes 0 or 33, SEGMENT or a
                        zero rate, and during a search. ARM refused with
@@ -480,8 +481,9 @@ acq_throughput         64 channels at 40.96 Msps with every record checked
                        keeps the search running for more than 20 ms of
                        signal
 acq_index_wide         a capture and search past sample 2^24 (block 32,768),
-                       reached with the front end at 960 MHz. It runs only
-                       in ``make acq`` because the run-up takes minutes
+                       reached with ``fe_clk_i`` at 476 MHz, just below
+                       ``clk_i``, the fastest the interface allows. It runs
+                       only in ``make acq`` because the run-up takes minutes
 acq_fe_restart         a capture armed after a front-end reset, on the
                        restarted sample index
 acq_capture_restart    a front-end reset while a capture is armed and while
@@ -499,12 +501,14 @@ acq_capture_stopped    a capture armed under STOP two blocks ahead at ``D`` =
                        1 completes 16 blocks after ``B`` (outcome 1 and
                        SNAPSHOT_VALID) while blocks are lost to busy slots,
                        IDLE follows, and its dump matches the model
-acq_capture_slot_busy  32 channels at the 240 MHz front end, a sample rate
-                       above the one the interface allows for them, so the
-                       correlator falls behind and blocks are lost to busy
-                       ring slots without STOP. A capture across at least
-                       four such blocks completes and its dump matches the
-                       model
+acq_capture_slot_busy  eight channels at the 240 MHz front end, within their
+                       progress bound, lose no block in eight. A core-clock
+                       stall of 200 blocks then leaves a backlog of lost
+                       blocks to visit, so later blocks are lost to busy
+                       ring slots without STOP. A capture armed after the
+                       gap across at least four such blocks completes, its
+                       dump matches the model, and SLOT_BUSY stops growing
+                       once the correlator has caught up
 acq_segment_refused    START with SEGMENT set refused with ``G`` zero, with
                        two codes or none, with code 0 on a memory code of
                        2,047 chips or on an LFSR code, and with ``Q`` at the
@@ -534,6 +538,14 @@ acq_capture_gap_start  a gap ending just before word ``64 B`` (the capture
                        starts exactly at ``512 B``), a gap over word ``64 B``
                        and a gap inside the snapshot (aborted, with the
                        word in the event)
+acq_capture_too_fast   words four core cycles apart, with ``fe_clk_i`` at
+                       twice ``clk_i`` (outside the interface's clock range,
+                       inside which no steady stream is that fast), and the
+                       burst that the crossing releases after a core-clock
+                       stall inside the snapshot. Each capture ends with the
+                       outcome and event word that the ingest's word stream
+                       gives (6 and the first word to meet a full FIFO), and
+                       a capture after them is searched
 acq_dump_image         two snapshot dumps, the second wrapping a 200-record
                        ring. Every point of the image against the capture
                        formula on the plant's samples, event 17, the ring
