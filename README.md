@@ -339,14 +339,23 @@ in `doc/test_plan.rst`.
   the model reads 1.067 over eight channels. The same short run on the
   model reads 1.162, 1.202, 1.175 and 1.062 on seeds 22, 1, 2 and 3, so the
   short form sits near its bound.
-- Some top-level tests run outside the clock range of the interface
-  ("Clocks and resets"): `acq_index_wide` and the acquisition stress run
-  speed `fe_clk_i` past `clk_i` to reach a large sample index quickly, and
-  `acq_capture_slot_busy` runs 32 channels at a sample rate at which a
-  block is shorter than their per-block progress bound, which is how it
-  makes blocks lost to busy slots without STOP. None of them resets the
-  front end while outside the range. `acq_capture_busy` still accepts an
-  aborted capture, although the capture now completes there.
+- `acq_capture_too_fast` runs `fe_clk_i` at twice `clk_i`, outside the
+  clock range of the interface ("Clocks and resets"), for its first case,
+  a steady stream of words four core cycles apart. Inside the range words
+  come at least eight core cycles apart, so no steady stream can outrun
+  the capture there. Its second case, the burst after a core-clock stall,
+  keeps the front end at 240 MHz.
+- `acq_capture_slot_busy` loses blocks to busy ring slots without STOP
+  through a backlog of lost blocks. Its eight channels have a progress
+  bound of 768 cycles, within the 1,024-cycle block, and a core-clock
+  stall of 200 blocks leaves a gap whose skipped blocks are all lost and
+  visited at once. With the core clock running inside the range we found
+  no other way, because a block lasts at least the progress bound and the
+  record writer never holds its ready low for more than four cycles, so
+  records cannot hold the correlator. Like the crossing-overflow tests,
+  the test stops `clk_i`, and the interface's clock range does not say
+  whether `clk_i` may stop, although the crossing's overflow rule can only
+  be reached that way.
 - A signal-table write in the two cycles just before a segment START
   cannot be produced from the AXI4-Lite port, so `acq_segment_start_race`
   tests writes from five cycles before the START and during the search.
