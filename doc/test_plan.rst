@@ -126,6 +126,36 @@ fll_normalize        cross and dot products equal to ``-2^n``, where the
 profile_writes       single-word writes to profiles that no channel uses,
                      during traffic, then two channels moved to other
                      profiles by loop-inits
+cn0_phase            C/N0 at 45 and 38 dB-Hz while the carrier phase follows
+                     a sawtooth of 12 degrees peak that steps once per
+                     integration and repeats every six, which the loop cannot
+                     follow. The mean of 12 windows of 256 updates must lie
+                     within 0.8 dB of the signal's C/N0 and every window
+                     within 2.9 dB, with code lock held
+realign              bit sync for ``N`` of 1, 2, 4, 5, 10 and 20 with the bit
+                     edges at a random offset from the first boundary. With
+                     ``N > 1`` the channel must search on one-period
+                     integrations. After sync every boundary must lie a
+                     multiple of ``N`` periods from a bit edge, and 12 bits
+                     must come at their edges, every ``20 / N`` dumps, valid
+                     and equal to the transmitted ones (or all their
+                     complements)
+discontinuity        a dump whose period index jumps by five after sync
+                     (``Nb = 4``, ``N = 1``, ``H = 2``) must clear sync, the
+                     edge, the bit position and count, the data bit and its
+                     valid flag. One more sign change then gives no sync,
+                     which shows the histogram cleared. Sync is not driven
+                     to completion again after the jump
+pull_in_edge         four channels on the FLL-assisted pull-in profile at
+                     40 dB-Hz with data bits, the second-order PLL from +240
+                     and -250 Hz and the third-order from +250 and -240 Hz,
+                     each with 0.25 chip of code error of the same sign. A
+                     PLL lock with the phase within 0.15 cycle must start
+                     within 1,000 (second order) or 2,500 (third order)
+                     updates and last 100. After a loop-init to the
+                     tracking profile the phase must stay within 0.2 cycle
+                     and the mean frequency error within 2 Hz from update
+                     100 to 400, with the lock flag set at the end
 fll_windows          the FLL window across one invalid dump in five, a
                      window field of 1 (four pairs), and a window lowered
                      while one is open (it ends at the next pair)
@@ -149,47 +179,133 @@ random_seed1..3      random channels, profiles, visit kinds, gaps and
                      backpressure
 ===================  =========================================================
 
+Loop arithmetic bench tests
+---------------------------
+
+Every result is compared bit for bit with the C++ implementation of the
+bench, together with its latency and tag. A CORDIC result of radius 2^16
+or more must also lie within its angle and magnitude bounds of ``atan2``
+and the radius, every logarithm within 0.557 of 1/256 dB of the exact
+value, and every refined reciprocal within a relative error of -6.01e-5
+to +1.7e-7. The random tests leave about one cycle in ten idle.
+
+=====================  =======================================================
+Test                   Case
+=====================  =======================================================
+cordic_corner          every pair of 16 corner values (zero, small values,
+                       ±16, ±1,000, ±2^22 and the 24-bit extremes) in both
+                       quadrant modes, back to back
+cordic_random          200,000 random operands of random bit length up to 24,
+                       in both quadrant modes
+mac_corner             every pair of 14 corner operands (the 25-bit extremes
+                       among them) with five addends (the 64-bit extremes
+                       among them) and 12 shifts from 0 to 63
+mac_random             200,000 random 25-bit operands with random 64-bit
+                       addends and shifts
+recip_corner           zero and ``2^k``, ``2^(k+1) - 1``, ``2^k + 1`` and
+                       ``3 * 2^k`` for ``k`` from 0 to 47
+recip_random           100,000 random operands of up to 48 bits
+newton_every_mantissa  every 16-bit mantissa once, at a random position from
+                       16 to 47 with random lower bits
+log_corner             zero and ``2^k``, ``2^(k+1) - 1`` and ``2^k + 1`` for
+                       ``k`` from 0 to 47
+log_random             200,000 random operands of up to 48 bits
+log_error_bound        no RTL. The C++ logarithm rules, at both ends of every
+                       mantissa's run at every position, must stay within
+                       0.557 of 1/256 dB of the exact value. The RTL is tied
+                       to these rules by the bit-exact tests above
+reset_in_traffic       50 resets, with operations issued before and during
+                       each. No result may come out in reset or for an
+                       operation issued before it, and an operation issued in
+                       the first cycle after it must come out on time
+=====================  =======================================================
+
 Correlator bench tests
 ----------------------
 
-===================  =========================================================
-Test                 Case
-===================  =========================================================
-one_channel          one channel on back-to-back ready blocks (R1), reprogram
-                     and stop
-two_channels         two channels on back-to-back blocks with host commands
-                     and a memory-code commit (R1)
-channels_64          all 64 channels dumping in one block, cycles per block
-                     against 5,200
-lfsr_lengths         every LFSR length 1 to 32 with reloads (R11)
-memory_codes         memory codes, codes that wrap the memory, a rebased commit
-boc                  every BOC k with sine phasing, several with cosine
-fast_chip            chip rate just below one chip per sample (R11)
-epoch_lanes          code epochs on lane 0, between lanes, on sample 511
-commit_epoch         new epoch on lane 0, mid-group and sample 511 of the
-                     commit block (R3)
-commit_order         commits in descending channel order, busy and full
-                     refusals, a cancel (R4)
-reprogram            a PRN reprogrammed while active, old code up to the
-                     target block and the new from it
-rate_epoch           rate updates in blocks that hold an epoch, late,
-                     next-visit and replaced commands, a command cancelled
-                     by a commit (R2)
-lost_blocks          lost blocks mid-integration, with a boundary, at sample
-                     0 and at a commit
-saturation           every tap saturated over a long integration
-second_boundary      two boundaries in one visit disable the channel
-restart              front-end restart with commits, commands and epochs
-                     pending (R6)
-continuity           NCO phases over many context restores against the
-                     model's continuous accumulation
-epoch_late           late measurement epochs catching up
-stop                 STOP and resume
-commit_late          commits written after their block's visit started (R4)
-core_reset           core reset in mid-visit, a commit in the first cycle
-                     after it
-random_seed1..3      random mix of everything above
-===================  =========================================================
+====================  =========================================================
+Test                  Case
+====================  =========================================================
+one_channel           one channel on back-to-back ready blocks (R1), reprogram
+                      and stop
+two_channels          two channels on back-to-back blocks with host commands
+                      and a memory-code commit (R1)
+channels_64           all 64 channels dumping in one block, cycles per block
+                      against 5,200
+lfsr_lengths          every LFSR length 1 to 32 with reloads (R11)
+memory_codes          memory codes, codes that wrap the memory, a rebased commit
+boc                   every BOC k with sine phasing, several with cosine
+fast_chip             chip rate just below one chip per sample (R11)
+epoch_lanes           code epochs on lane 0, between lanes, on sample 511
+commit_epoch          new epoch on lane 0, mid-group and sample 511 of the
+                      commit block (R3)
+commit_order          commits in descending channel order, busy and full
+                      refusals, a cancel (R4)
+reprogram             a PRN reprogrammed while active, old code up to the
+                      target block and the new from it
+rate_epoch            rate updates in blocks that hold an epoch, late,
+                      next-visit and replaced commands, a command cancelled
+                      by a commit (R2)
+lost_blocks           lost blocks mid-integration, with a boundary, at sample
+                      0 and at a commit
+saturation            every tap saturated over a long integration
+second_boundary       two boundaries in one visit disable the channel
+restart               front-end restart with commits, commands and epochs
+                      pending (R6)
+continuity            NCO phases over many context restores against the
+                      model's continuous accumulation
+epoch_late            late measurement epochs catching up
+stop                  STOP and resume
+commit_late           commits written after their block's visit started (R4)
+core_reset            core reset in mid-visit, a commit in the first cycle
+                      after it
+restart_command_race  six rounds of host commands offered back to back, each
+                      as soon as the last response is in, from a few
+                      hundred cycles before a front-end restart marker to a
+                      few hundred after it. The marker queues behind the
+                      last block's visits, reaches an idle engine, follows a
+                      lost block or arrives mid-visit. The records are then
+                      replayed through the model with the outcomes that the
+                      engine reported, and the model must allow each of
+                      them. An applied command must show its rates in the
+                      measurement of its visit, in order per channel and not
+                      before its response, and a command cancelled by the
+                      restart must be the channel's newest accepted one. At
+                      least one command must be accepted before the restart,
+                      one refused after it and 20 offered within 200 cycles
+                      of it. Commands to the stopped channels follow each
+                      restart, and new commits and commands follow the last
+hw_loops              one hardware-loop channel on back-to-back blocks with
+                      the model off and a stand-in for the loop engine that
+                      answers every dump 48 cycles later, so records are not
+                      compared with the model. A mode change of a disabled
+                      channel is refused. Each command's rates must hold
+                      from the next block, and a realignment must set the
+                      integration count of the next block. The change to
+                      software loops gives its event and no loop-init and
+                      refuses a second change. The change back gives a
+                      loop-init with the rates in force, ahead of its event
+                      and of the new generation's dumps. A handover with a
+                      dump in flight gives a truncated dump, a stale command
+                      is reported and not applied, and a front-end restart
+                      cancels a pending mode change, with the cancel event
+                      ahead of the restart event
+hw_loops_64           every channel in hardware loops with random taps,
+                      dumping in nearly every block, with the model off and
+                      the stand-in loop engine answering in 1 to 48 cycles.
+                      Over 16 blocks the worst cycles per block must stay
+                      within 5,200, and at least 12 commands for each
+                      channel, counted over all channels, must be seen to
+                      hold from the block after their dump. The reduced
+                      bench runs it with its 16 channels
+lfsr_short_reload     eight LFSR signals with reload counts of one to eight
+                      steps (1 to 8 for the first register, 8 to 1 for the
+                      second, the first 3 to 32 bits long), so a register
+                      restarts within the eight steps of one cycle once or
+                      several times, on 16 channels started and stopped in
+                      two batches
+random_seed1..3       random mix of everything above
+====================  =========================================================
 
 Top-level tests
 ---------------
@@ -233,6 +349,19 @@ reset_core_alone       core reset alone in mid-traffic, first access
 fe_reset_pending       front-end reset with commits, commands and the epoch
                        schedule pending (R6), blocks lost as in
                        reset_fe_alone
+fe_reset_merge         two front-end resets under STOP with no channel
+                       running, in block ``s + 7`` (``s`` is BLOCK_INDEX at
+                       STOP) and in block 3 of the new count, so the second
+                       meets the first's restart marker still queued. There
+                       must be one restart event, block-lost events for
+                       ``s + 5`` to ``s + 7`` and then for 0 to 2 (or 3) of
+                       the newest count, in order, BLOCKS_LOST equal to them
+                       plus the four abandoned blocks, SLOT_BUSY within two
+                       of that, the FE_RESTART interrupt and no FIFO drop.
+                       Two resets 3.5 blocks apart with STOP clear then give
+                       two restart events, block 3 of the first new count
+                       lost and otherwise only blocks 0 and 1, BLOCKS_LOST up
+                       by the block-lost events, and no commit entry in use
 fe_restart_block0      eight front-end resets alone at 40.96 Msps and
                        480 MHz, each three cycles long in mid-block, with a
                        sample at every edge from the first that may take one.
@@ -249,6 +378,20 @@ power_up_block0        power-up with the core released three core cycles
 reset_overlap_block0   both resets in mid-traffic, released three core cycles
                        apart with the core first and then with the front end
                        first, each checked as in power_up_block0
+host_commit_pending    four start commits for one block, a reprogram and a
+                       stop commit for one block, a late commit under STOP, a
+                       cancelled commit and a new start of the stopped
+                       channel, at 2.048 Msps. In every core cycle a probe
+                       reads each watched channel's status as a CHAN_STATUS
+                       read decoded in that cycle would return it. An applied
+                       commit must clear commit-pending in the cycle its
+                       generation advances, with the enable as committed, a
+                       refused or cancelled one must clear it with the
+                       generation kept, and the bit must not rise again.
+                       Back-to-back CHAN_STATUS reads over AXI4-Lite during
+                       two of the commits must see it set and then pending
+                       or applied. The late, cancelled and restarted commits
+                       give their events
 core_reset_traffic     core reset in mid-burst and mid-access (R7)
 quiesce_reset          STOP, IDLE, reset and resume (R7)
 core_reset_pulse       the pulse keeps its settings over a core reset
@@ -258,6 +401,19 @@ error_response         AXI4 error response halts a ring
 backpressure           random AXI backpressure on every channel
 record_latency         64 dumps and 64 measurements in one block, last B
                        against 50 µs (R10)
+record_slow_axi        64 channels at 40.96 Msps dump in one block and latch
+                       on its first sample and in every block after it for 24
+                       blocks, with AW and W ready in 10 % of cycles. In every
+                       ring the records offered (SEQUENCE) must equal those in
+                       memory plus DROPS, DROPS must equal both the missing
+                       sequence numbers and the model's records that never
+                       landed, and every record in memory must match the
+                       model. QUEUE_DROPS must equal all drops, a drop must
+                       raise RECORD_DROP, and at least 64 dumps and 20 epochs
+                       of measurements must be offered. Drops are allowed and
+                       no latency is checked, and the 64 measurement records
+                       of the first epoch are counted and printed but not
+                       checked
 =====================  =======================================================
 
 Top-level tests with hardware loops
@@ -468,139 +624,218 @@ and one bin of the truth, where the truth lag is the code epoch's point in
 the snapshot. Without enabled channels the front end runs at 240 MHz
 (a word every 16 core cycles) while the signal stays that of 40.96 Msps.
 
-=====================  =======================================================
-Test                   Case
-=====================  =======================================================
-acq_search_small       three satellites, four codes (one absent), seven bins
-acq_cycles             the standard search (41 bins of 500 Hz, four blocks)
-                       at 40.96 Msps, timed from the last snapshot sample to
-                       the rise of ``irq_o[1]``, and SEARCH_CYCLES against
-                       START to ``irq_o[1]``. CI searches four codes and
-                       holds them to four 32nds of 30 ms, ``make acq``
-                       searches all 32 against 30 ms
-acq_capture_lost       a capture across words dropped by the crossing (core
-                       clock stopped) aborts with its event and refuses
-                       START, a late ARM is refused with its event, CANCEL
-                       ends a capture without one, and a new capture is then
-                       searched
-acq_capture_busy       at least four blocks lost to busy ring slots (STOP
-                       held) inside the capture window. The word stream has
-                       no gap, so the capture must complete with
-                       SNAPSHOT_VALID and its snapshot index, and its search
-                       must match the model on the samples fed
-acq_busy               START refused without a snapshot, while a capture is
-                       armed, with bins 0 or 65, codes 0 or 33, SEGMENT or a
-                       zero rate, and during a search. ARM refused with
-                       ``D`` zero and during a search. The search that runs
-                       meanwhile must still match
-acq_abort              ABORT together with START after the first code. The
-                       finished codes keep their results and events, the
-                       others are not marked, and the next search runs whole
-acq_no_signal          noise alone, no peak at 6 times the floor or above
-acq_doppler_edges      satellites at -10 and +10 kHz and 210 to 230 Hz inside
-acq_phase_edges        code epochs on point 0, on point 2,047 and halfway
-                       between them, where the peak straddles the wrap. No
-                       two reported peaks may be neighbours
-acq_detect             seeded trials at 40 dB-Hz, each searching its true
-                       code and two others over the standard 41 bins and four
-                       blocks. CI runs three trials, ``make acq`` runs 100
-                       (R9) in five runs of 20, prints every miss and needs
-                       95
-acq_throughput         64 channels at 40.96 Msps with every record checked
-                       while a capture and a search run, no block lost. CI
-                       searches two codes, ``make acq`` searches 32, which
-                       keeps the search running for more than 20 ms of
-                       signal
-acq_index_wide         a capture and search past sample 2^24 (block 32,768),
-                       reached with ``fe_clk_i`` at 476 MHz, just below
-                       ``clk_i``, the fastest the interface allows. It runs
-                       only in ``make acq`` because the run-up takes minutes
-acq_fe_restart         a capture armed after a front-end reset, on the
-                       restarted sample index
-acq_capture_restart    a front-end reset while a capture is armed and while
-                       it runs. Each ends with outcome 5, no snapshot, the
-                       capture-cancelled event with the front-end flag, the
-                       FE_RESTART interrupt and START refused, and a capture
-                       after them completes
-acq_capture_shifts     a capture at every shift ``k`` from 0 to 7, on random
-                       samples at ``D`` = 1 and on a strong tone in noise at
-                       a ``D`` that lets ``S / 2^k`` reach the clamp. Every
-                       point of each dumped snapshot is compared with the
-                       NumPy model, and the tone's samples must give another
-                       snapshot at ``k - 1`` and ``k + 1``
-acq_capture_stopped    a capture armed under STOP two blocks ahead at ``D`` =
-                       1 completes 16 blocks after ``B`` (outcome 1 and
-                       SNAPSHOT_VALID) while blocks are lost to busy slots,
-                       IDLE follows, and its dump matches the model
-acq_capture_slot_busy  eight channels at the 240 MHz front end, within their
-                       progress bound, lose no block in eight. A core-clock
-                       stall of 200 blocks then leaves a backlog of lost
-                       blocks to visit, so later blocks are lost to busy
-                       ring slots without STOP. A capture armed after the
-                       gap across at least four such blocks completes, its
-                       dump matches the model, and SLOT_BUSY stops growing
-                       once the correlator has caught up
-acq_segment_refused    START with SEGMENT set refused with ``G`` zero, with
-                       two codes or none, with code 0 on a memory code of
-                       2,047 chips or on an LFSR code, and with ``Q`` at the
-                       code length. The engine stays idle and writes no event
-acq_segment_accepted   START with SEGMENT set accepted with ``G`` of 1, 2
-                       and 63 and with ``Q`` on the last chip. Each search
-                       is aborted at once and ends with its search-ended
-                       event, and a last search of one segment runs to its
-                       end with DONE, a result event and a search-ended event
-acq_segment            a 4,092-chip memory code searched by segments with
-                       ``G`` of 1, 2, 3 and 63, the truth in the first, a
-                       middle and the last segment, on a segment boundary
-                       and in windows that wrap the code's end. Every result
-                       and event bit-exact against the model's segment
-                       search, the top hypothesis within one of the truth
-acq_segment_rules      the refused STARTs of a segment search in a row, then
-                       an accepted one on the last chip of a 10,230-chip
-                       memory code
-acq_memory_codes       a standard search over memory and LFSR codes
-                       together, one memory code wrapping the code memory's
-                       end, bit-exact and every placed signal found
-acq_capture_arm_edge   the ARM moved over 38 core cycles around the arrival
-                       of word ``64 B``. Each capture is complete with the
-                       exact snapshot or refused as late, and the outcome
-                       switches once
-acq_capture_gap_start  a gap ending just before word ``64 B`` (the capture
-                       starts exactly at ``512 B``), a gap over word ``64 B``
-                       and a gap inside the snapshot (aborted, with the
-                       word in the event)
-acq_capture_too_fast   words four core cycles apart, with ``fe_clk_i`` at
-                       twice ``clk_i`` (outside the interface's clock range,
-                       inside which no steady stream is that fast), and the
-                       burst that the crossing releases after a core-clock
-                       stall inside the snapshot. Each capture ends with the
-                       outcome and event word that the ingest's word stream
-                       gives (6 and the first word to meet a full FIFO), and
-                       a capture after them is searched
-acq_dump_image         two snapshot dumps, the second wrapping a 200-record
-                       ring. Every point of the image against the capture
-                       formula on the plant's samples, event 17, the ring
-                       registers and interrupt bit 3, then a search checked
-                       by the NumPy model fed from the dumped image
-acq_dump_refused       every refused DUMP, ARM and START of the interface
-                       document, a disabled snapshot ring (128 dropped) and
-                       a ring of 65 records (64 written, 64 dropped)
-acq_dump_load          64 channels with measurements every block while 60
-                       dumps run back to back. No record of rings 0 to 2 is
-                       dropped, every measurement record lands within 50 µs
-                       of its epoch (24.08 µs at worst), at most eight
-                       snapshot bursts wait for their responses
-acq_handover           three satellites at 45 dB-Hz and an absent PRN at
-                       2.048 Msps (``D`` = 1). Software commits one channel
-                       per top peak in hardware loops, and each locks within
-                       300 ms in frequency, phase and code. The absent PRN
-                       must give no peak at 6 times the floor, a limit that
-                       noise alone passes in at most 0.83 % of searches
-acq_handover_segment   an aided segment search of a 4,092-chip memory code
-                       (window 301 chips before the truth, two segments),
-                       then the commit from the top hypothesis locks within
-                       250 ms
-=====================  =======================================================
+======================  =======================================================
+Test                    Case
+======================  =======================================================
+acq_search_small        three satellites, four codes (one absent), seven bins
+acq_cycles              the standard search (41 bins of 500 Hz, four blocks)
+                        at 40.96 Msps, timed from the last snapshot sample to
+                        the rise of ``irq_o[1]``, and SEARCH_CYCLES against
+                        START to ``irq_o[1]``. CI searches four codes and
+                        holds them to four 32nds of 30 ms, ``make acq``
+                        searches all 32 against 30 ms
+acq_capture_lost        a capture across words dropped by the crossing (core
+                        clock stopped) aborts with its event and refuses
+                        START, a late ARM is refused with its event, CANCEL
+                        ends a capture without one, and a new capture is then
+                        searched
+acq_capture_busy        at least four blocks lost to busy ring slots (STOP
+                        held) inside the capture window. The word stream has
+                        no gap, so the capture must complete with
+                        SNAPSHOT_VALID and its snapshot index, and its search
+                        must match the model on the samples fed
+acq_busy                START refused without a snapshot, while a capture is
+                        armed, with bins 0 or 65, codes 0 or 33, SEGMENT or a
+                        zero rate, and during a search. ARM refused with
+                        ``D`` zero and during a search. The search that runs
+                        meanwhile must still match
+acq_abort               ABORT together with START after the first code. The
+                        finished codes keep their results and events, the
+                        others are not marked, and the next search runs whole
+acq_no_signal           noise alone, no peak at 6 times the floor or above
+acq_noise_lags          noise alone on all 32 C/A codes, one snapshot over
+                        three bins around zero Doppler. Every code must give
+                        a peak, and the lags of the first peaks must pass a
+                        chi-square test of uniformity over four lag bins
+                        (eight from 64 peaks on) at 0.1 % and hold the count
+                        at lags 0 to 3 to a binomial tail of 0.5 %, which
+                        allows one of 32 in CI. ``make acq`` runs eight
+                        snapshots over 41 bins and also holds each code's
+                        own count at lags 0 to 3 to a tail of 0.5 % over all
+                        32 codes
+acq_doppler_edges       satellites at -10 and +10 kHz and 210 to 230 Hz inside
+acq_phase_edges         code epochs on point 0, on point 2,047 and halfway
+                        between them, where the peak straddles the wrap. No
+                        two reported peaks may be neighbours
+acq_detect              seeded trials at 40 dB-Hz, each searching its true
+                        code and two others over the standard 41 bins and four
+                        blocks. CI runs three trials, ``make acq`` runs 100
+                        (R9) in five runs of 20, prints every miss and needs
+                        95
+acq_throughput          64 channels at 40.96 Msps with every record checked
+                        while a capture and a search run, no block lost. CI
+                        searches two codes, ``make acq`` searches 32, which
+                        keeps the search running for more than 20 ms of
+                        signal
+acq_index_wide          a capture and search past sample 2^24 (block 32,768),
+                        reached with ``fe_clk_i`` at 476 MHz, just below
+                        ``clk_i``, the fastest the interface allows. It runs
+                        only in ``make acq`` because the run-up takes minutes
+acq_fe_restart          a capture armed after a front-end reset, on the
+                        restarted sample index
+acq_capture_restart     a front-end reset while a capture is armed and while
+                        it runs. Each ends with outcome 5, no snapshot, the
+                        capture-cancelled event with the front-end flag, the
+                        FE_RESTART interrupt and START refused, and a capture
+                        after them completes
+acq_capture_shifts      a capture at every shift ``k`` from 0 to 7, on random
+                        samples at ``D`` = 1 and on a strong tone in noise at
+                        a ``D`` that lets ``S / 2^k`` reach the clamp. Every
+                        point of each dumped snapshot is compared with the
+                        NumPy model, and the tone's samples must give another
+                        snapshot at ``k - 1`` and ``k + 1``
+acq_capture_stopped     a capture armed under STOP two blocks ahead at ``D`` =
+                        1 completes 16 blocks after ``B`` (outcome 1 and
+                        SNAPSHOT_VALID) while blocks are lost to busy slots,
+                        IDLE follows, and its dump matches the model
+acq_capture_slot_busy   eight channels at the 240 MHz front end, within their
+                        progress bound, lose no block in eight. A core-clock
+                        stall of 200 blocks then leaves a backlog of lost
+                        blocks to visit, so later blocks are lost to busy
+                        ring slots without STOP. A capture armed after the
+                        gap across at least four such blocks completes, its
+                        dump matches the model, and SLOT_BUSY stops growing
+                        once the correlator has caught up
+acq_segment_refused     START with SEGMENT set refused with ``G`` zero, with
+                        two codes or none, with code 0 on a memory code of
+                        2,047 chips or on an LFSR code, and with ``Q`` at the
+                        code length. The engine stays idle and writes no event
+acq_segment_accepted    START with SEGMENT set accepted with ``G`` of 1, 2
+                        and 63 and with ``Q`` on the last chip. Each search
+                        is aborted at once and ends with its search-ended
+                        event, and a last search of one segment runs to its
+                        end with DONE, a result event and a search-ended event
+acq_segment             a 4,092-chip memory code searched by segments with
+                        ``G`` of 1, 2, 3 and 63, the truth in the first, a
+                        middle and the last segment, on a segment boundary
+                        and in windows that wrap the code's end. Every result
+                        and event bit-exact against the model's segment
+                        search, the top hypothesis within one of the truth
+acq_segment_rules       the refused STARTs of a segment search in a row, then
+                        an accepted one on the last chip of a 10,230-chip
+                        memory code
+acq_segment_start_race  a segment START (one segment, one bin) of a 4,092-chip
+                        memory code, offered 0 to 4 cycles after a LENGTH
+                        write to the code's signal-table entry was taken.
+                        With the window at chip 3,950 the write shortens the
+                        code to 2,000 chips (a refused length), lengthens it
+                        from 2,000 or shortens it to 4,000, and with the
+                        window at chip 4,050 it shortens it to 4,000. The START
+                        may be refused only if one of the lengths is invalid
+                        and taken only if one is valid, and a taken search
+                        must match the model's segment search at one length,
+                        the valid one where only one is. The same writes
+                        just after a START and about 3,000 cycles into its
+                        search must leave its answer and its search on the
+                        old length. The port takes a START a few cycles
+                        after a write at the earliest, so the last two
+                        cycles before the START are not reached, and which
+                        length an earlier write gives is not checked (either
+                        passes)
+acq_memory_codes        a standard search over memory and LFSR codes
+                        together, one memory code wrapping the code memory's
+                        end, bit-exact and every placed signal found
+acq_capture_arm_edge    the ARM moved over 38 core cycles around the arrival
+                        of word ``64 B``. Each capture is complete with the
+                        exact snapshot or refused as late, and the outcome
+                        switches once
+acq_capture_gap_start   a gap ending just before word ``64 B`` (the capture
+                        starts exactly at ``512 B``), a gap over word ``64 B``
+                        and a gap inside the snapshot (aborted, with the
+                        word in the event)
+acq_capture_too_fast    words four core cycles apart, with ``fe_clk_i`` at
+                        twice ``clk_i`` (outside the interface's clock range,
+                        inside which no steady stream is that fast), and the
+                        burst that the crossing releases after a core-clock
+                        stall inside the snapshot. Each capture ends with the
+                        outcome and event word that the ingest's word stream
+                        gives (6 and the first word to meet a full FIFO), and
+                        a capture after them is searched
+acq_dump_image          two snapshot dumps, the second wrapping a 200-record
+                        ring. Every point of the image against the capture
+                        formula on the plant's samples, event 17, the ring
+                        registers and interrupt bit 3, then a search checked
+                        by the NumPy model fed from the dumped image
+acq_dump_refused        every refused DUMP, ARM and START of the interface
+                        document, a disabled snapshot ring (128 dropped) and
+                        a ring of 65 records (64 written, 64 dropped)
+acq_dump_load           64 channels with measurements every block while 60
+                        dumps run back to back. No record of rings 0 to 2 is
+                        dropped, every measurement record lands within 50 µs
+                        of its epoch (24.08 µs at worst), at most eight
+                        snapshot bursts wait for their responses
+acq_dump_error          four channels tracking at 2.048 Msps beside a snapshot
+                        (``D`` = 1) dumped into a 200-record ring, with an
+                        SLVERR on the slot of record 40. The dump must end
+                        with event 17 for 40 records written and 88 not, one
+                        event burst and at most eight bursts outstanding,
+                        ring 3 halted and disabled, WRITE_INDEX up by 40,
+                        SEQUENCE by 128 and DROPS by 87, QUEUE_DROPS
+                        unchanged, RING_HALTED and RECORD_DROP set, and the
+                        40 records equal to the capture formula. After the
+                        ring is restarted (SEQUENCE 0) a whole dump must
+                        match. DUMP then START and START then DUMP, the
+                        second offered in the cycle after the first was
+                        taken, must answer OKAY and SLVERR. The dump then
+                        runs whole with no acquisition event, and the search
+                        matches the model and leaves ring 3 unwritten. No
+                        tracking record is dropped
+acq_dump_resets         four channels tracking at 2.048 Msps. A front-end
+                        reset of 300 ns, with samples offered through it,
+                        comes after at least 16 records of a dump that the
+                        memory slows (latency 400 to 480 cycles, AW ready
+                        30 %). The dump must run to its end with
+                        SNAPSHOT_VALID kept, event 17 for all 128 records and
+                        an image equal to the capture formula. The restart
+                        loses at most one block of the old count and none of
+                        the new, BLOCKS_LOST grows by the block-lost events,
+                        and CHAN_ERROR_LO shows the four channels. Then,
+                        under STOP with the engine idle and every tracking
+                        record matched, a core reset comes in a dump (memory
+                        latency 2,000 to 2,400 cycles). The first access
+                        after it reads DUMPING, SNAPSHOT_VALID and BUSY
+                        clear, ring 3 CTRL and SEQUENCE read zero, no ring-3
+                        burst or event follows, DUMP is refused, and a new
+                        capture dumps whole
+acq_dump_slow_axi       a short snapshot (``D`` = 1) dumped back to back into
+                        a 130-record ring while 64 channels at 40.96 Msps
+                        dump in one block and latch every fourth block from
+                        that block's first sample, for 30 blocks, with AW and
+                        W ready in 10 % of cycles. Each dump must give event
+                        17 with its written and unwritten records adding to
+                        128, WRITE_INDEX up by the written, DROPS by the rest
+                        and SEQUENCE by 128, and its written records must be
+                        records of the image, in order. Rings 0 to 2 account
+                        for every offered record as in record_slow_axi, with
+                        the acquisition engine's events in the event ring
+                        counted rather than matched. Every epoch up to eight
+                        blocks before the end must have its 64 measurement
+                        records in memory within 50 µs of its sample at the
+                        front-end port, a dump must overlap the writing of
+                        the first epoch's records, and at least five epochs
+                        and two dumps must run. It prints the first epoch's
+                        latency and the worst
+acq_handover            three satellites at 45 dB-Hz and an absent PRN at
+                        2.048 Msps (``D`` = 1). Software commits one channel
+                        per top peak in hardware loops, and each locks within
+                        300 ms in frequency, phase and code. The absent PRN
+                        must give no peak at 6 times the floor, a limit that
+                        noise alone passes in at most 0.83 % of searches
+acq_handover_segment    an aided segment search of a 4,092-chip memory code
+                        (window 301 chips before the truth, two segments),
+                        then the commit from the top hypothesis locks within
+                        250 ms
+======================  =======================================================
 
 The long runs gave these figures in one run of ``make acq`` (seed 1) on
 an earlier design, before the register after the sums-bank read, and
