@@ -357,6 +357,9 @@ in `doc/test_plan.rst`.
 - A signal-table write in the two cycles just before a segment START
   cannot be produced from the AXI4-Lite port, so `acq_segment_start_race`
   tests writes from five cycles before the START and during the search.
+  For a write before the START it passes a search on either length, so a
+  check or length copy that missed a write landing a few cycles before the
+  START, which the interface says must count, would not be caught.
 - A front-end reset that merges with a queued one abandons the rest of
   the old count. Those blocks are counted in BLOCKS_LOST but get no
   block-lost event, and when more than two restarts merge only their total
