@@ -177,7 +177,7 @@ Python 3 with NumPy.
 | The same with AXI ready at 10 % and snapshot dumps running | 28.50 µs in the block where all 64 channels dump and latch, 29.43 µs worst of 6 epochs | within 50 µs | `make test` (tb_top `acq_dump_slow_axi`) |
 | PLL phase jitter, 15 Hz loop, 45 dB-Hz | ratio 1.104 to theory (statistical error 1.6 %) | within 20 % | `make loop-model SEED=22` (the jitter run on the reference model, which every RTL test matches bit for bit); `make jitter` on the RTL gives 1.104 and a DLL of 1.196 |
 | DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | ratio 1.194 (statistical error 3.6 %); 1.200, 1.105 and 1.222 on seeds 1, 2 and 3 | within 20 % | `make loop-model`, as above |
-| PLL phase jitter at carrier offsets of 0, +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, 45 dB-Hz | ratios 1.067, 1.135, 1.144, 1.147, 1.091, 1.107 and 1.106 (statistical error 1.4 to 1.6 % each) | within 20 % at every offset | `make loop-model SEED=22`; `make jitter` on the RTL gives the same figures to the third decimal at 0 to ±12 Hz, and its ±8,000.3 Hz runs were not run |
+| PLL phase jitter at carrier offsets of 0, +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, 45 dB-Hz | ratios 1.067, 1.135, 1.144, 1.147, 1.091, 1.107 and 1.106 (statistical error 1.4 to 1.6 % each) | within 20 % at every offset | `make loop-model SEED=22`; `make jitter` on the RTL gives 1.067, 1.134, 1.143, 1.146, 1.090, 1.106 and 1.104 |
 | PLL and DLL jitter, short run on the current engine | ratio 1.068 (statistical error 9.0 %) and 0.991 (21.6 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
 | PLL jitter at carrier offsets of 0, ±3 and ±12 Hz, short run, pooled over eight channels | ratio 1.161 (statistical error 3.7 %) over 8,000 updates | within 20 % | `make test` (tb_top `jitter_low_short`) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 282 and 333 ms (second order) and 539 and 1,102 ms (third order); after the switch to tracking the last measurement without the lock flag 11 to 65 ms after the switch, and the flag on every measurement from 250 ms on | lock within 1,000 ms and 2,500 ms, lock flag on every measurement from 250 ms after the switch (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
@@ -309,12 +309,12 @@ in `doc/test_plan.rst`.
   over the square root of four. For window lengths that the document's
   table does not list, the spread is scaled by the square root of the
   length ratio, which the document does not state.
-- Jitter with the dithered carrier table. The full-length RTL runs of
-  `make jitter` were run on the present table except the two at
-  ±8,000.3 Hz: PLL 1.104 at the test's Dopplers and 1.067, 1.134, 1.143,
-  1.146 and 1.090 at 0, +3, -3, +12 and -12 Hz, DLL 1.196, each within the
-  requirement and equal to the model's figures in the results to the third
-  decimal. The DLL reads 1.194 times theory on seed 22
+- Jitter with the dithered carrier table. Every full-length RTL run of
+  `make jitter` passes: PLL 1.104 at the test's Dopplers and 1.067, 1.134,
+  1.143, 1.146, 1.090, 1.106 and 1.104 at 0, +3, -3, +12, -12, +8,000.3
+  and -8,000.3 Hz, DLL 1.196, each within the requirement and within 0.002
+  of the model's figures in the results. On the model the DLL reads 1.194
+  times theory on seed 22
   and 1.222 on seed 3, against the bound of 1.2. The offset runs print the
   DLL but do not check it. With all eight
   satellites at one carrier offset it reads 1.67, 1.09, 1.93 and 2.25 at
