@@ -243,4 +243,165 @@ module mgb_corr_wipe
   assign closing_o = s6_closing_q;
   assign opening_o = s6_opening_q;
 
+`ifndef SYNTHESIS
+  localparam int unsigned Latency = 4;
+  localparam int MaxLevel = 2 ** SampleCodeWidth - 1;
+  localparam real Pi = 3.14159265358979;
+
+  function automatic int magnitude(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic int table_reach();
+    int result;
+    result = 0;
+    for (int k = 0; k < 2 ** IndexWidth; k++) begin
+      int reach;
+      reach = magnitude(int'(cosine(index_t'(k)))) + magnitude(int'(sine(index_t'(k))));
+      if (reach > result) begin
+        result = reach;
+      end
+    end
+    return result;
+  endfunction
+
+  // Worst case of the sums
+  // Every product and wiped sample is within MaxLevel times the largest
+  // |COS| + |SIN| of the table (15 * 4 = 60), so a pair is within 120 and the
+  // closing and opening sums of a group together within 8 * 60 = 480, which
+  // PartWidth must hold.
+  localparam int MaxWipe = MaxLevel * table_reach();
+
+  if (MaxWipe > 2 ** (ProductWidth - 1) - 1 || MaxWipe > 2 ** (WipeWidth - 1) - 1 ||
+      2 * MaxWipe > 2 ** (PairWidth - 1) - 1 || Lanes * MaxWipe > 2 ** (PartWidth - 1) - 1)
+  begin : gen_width_check
+    $error("mgb_corr_wipe: the sum widths cannot hold the largest group");
+  end
+
+  // Carrier table
+  // This runs at time zero over all 32 entries and stops the simulation,
+  // because a fault in a constant table would fall inside no test.
+  initial begin
+    for (int k = 0; k < 2 ** IndexWidth; k++) begin
+      logic negated;
+      logic turned;
+      int   run_cos;
+      int   run_sin;
+      int   length_squared;
+      real  error;
+
+      // An entry of -4 would pass the comparison, because it is its own negation in three bits
+      negated = sine(index_t'(k)) != 3'sb100 && sine(index_t'(k + 16)) == -sine(index_t'(k));
+      turned = cosine(index_t'(k)) == sine(index_t'(k + 8)) &&
+          cosine(index_t'(k + 8)) == -sine(index_t'(k));
+
+      run_cos = 0;
+      run_sin = 0;
+      for (int step = 0; step < 4; step++) begin
+        run_cos += int'(cosine(index_t'(k + step)));
+        run_sin += int'(sine(index_t'(k + step)));
+      end
+      length_squared = run_cos * run_cos + run_sin * run_sin;
+      error = $atan2(real'(run_sin), real'(run_cos)) * 180.0 / Pi - 360.0 * k / 32.0;
+      if (error > 180.0) error -= 360.0;
+      if (error < -180.0) error += 360.0;
+
+      assert (negated)
+      else $fatal(1, "mgb_corr_wipe: entry %0d is not entry %0d negated", k + 16, k);
+      assert (turned)
+      else $fatal(1, "mgb_corr_wipe: entry %0d is not entry %0d turned", k + 8, k);
+
+      // A length of 10 to 11.3, at that precision, is a square of 100 to 128
+      assert (length_squared >= 100 && length_squared <= 128)
+      else $fatal(1, "mgb_corr_wipe: run %0d has a squared length of %0d", k, length_squared);
+      assert (error <= 0.95 && error >= -0.95)
+      else $fatal(1, "mgb_corr_wipe: run %0d is %f degrees off its phase", k, error);
+    end
+  end
+
+  // Valid and control pipeline
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Latency));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> control_o == $past(
+      control_i, Latency
+  ));
+
+  // Table index from the phase and dither alone
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_index_check
+    logic [DitherWidth-1:0] offset_reversed;
+    logic [PhaseWidth-1:0] dithered_phase;
+    index_t expected;
+
+    assign offset_reversed = {<<{group_i, LaneWidth'(lane)}};
+    assign dithered_phase = phase_i[lane] + PhaseWidth'(offset_reversed ^ block_dither_i);
+    assign expected = index_t'(dithered_phase >> (PhaseWidth - IndexWidth));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> index[lane] == expected);
+  end
+
+  // Wiped samples within the worst case
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_wipe_check
+    for (genvar component = 0; component < Components; component++) begin : gen_component
+      int wipe_magnitude;
+
+      assign wipe_magnitude = magnitude(int'(s4_wipe_q[component][lane]));
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       s4_valid_q |-> wipe_magnitude <= MaxWipe);
+    end
+  end
+
+  // Exact sums on each side of the split
+  typedef logic signed [31:0] exact_t;
+
+  exact_t [NumTaps-1:0][Components-1:0] closing_exact;
+  exact_t [NumTaps-1:0][Components-1:0] opening_exact;
+
+  always_comb begin
+    for (int tap = 0; tap < NumTaps; tap++) begin
+      for (int component = 0; component < Components; component++) begin
+        closing_exact[tap][component] = 0;
+        opening_exact[tap][component] = 0;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          exact_t level_i;
+          exact_t level_q;
+          exact_t wiped;
+          level_i = 2 * exact_t'(signed'(samples_i[lane].i)) + 1;
+          level_q = 2 * exact_t'(signed'(samples_i[lane].q)) + 1;
+          if (component == 0) begin
+            wiped = level_i * exact_t'(cosine(index[lane])) + level_q * exact_t'(sine(index[lane]));
+          end else begin
+            wiped = level_q * exact_t'(cosine(index[lane])) - level_i * exact_t'(sine(index[lane]));
+          end
+          if (replica_i[tap][lane]) begin
+            wiped = -wiped;
+          end
+          if (lane < int'(split_i)) begin
+            closing_exact[tap][component] = exact_t'(closing_exact[tap][component]) + wiped;
+          end else begin
+            opening_exact[tap][component] = exact_t'(opening_exact[tap][component]) + wiped;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar tap = 0; tap < NumTaps; tap++) begin : gen_sum_check
+    for (genvar component = 0; component < Components; component++) begin : gen_component
+      exact_t closing_value;
+      exact_t opening_value;
+
+      assign closing_value = exact_t'(part_t'(closing_o[tap][component]));
+      assign opening_value = exact_t'(part_t'(opening_o[tap][component]));
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> closing_value == $past(
+          closing_exact[tap][component], Latency
+      ));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> opening_value == $past(
+          opening_exact[tap][component], Latency
+      ));
+    end
+  end
+`endif
+
 endmodule
