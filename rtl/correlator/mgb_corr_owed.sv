@@ -209,8 +209,36 @@ module mgb_corr_owed
   end
 
 `ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  logic [5*NumChannels:0] owed_all;
+  int owed_count;
+  logic new_event;
+
+  assign owed_all = {
+    owed_fe_commit_q, owed_fe_command_q, owed_fe_mode_q, owed_restart_q, owed_cancel_q, owed_stale_q
+  };
+  assign owed_count = $countones(owed_all);
+  assign new_event = restart_valid_i || cancel_event_valid_i || stale_event_valid_i;
+
   // An event is taken only when one is owed
-  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_take_i |-> owed_valid_o);
+  assert property (owed_take_i |-> owed_valid_o);
+
+  // Events name channels of this build
+  assert property (cancel_event_valid_i |-> 32'(cancel_event_channel_i) < NumChannels);
+  assert property (stale_event_valid_i |-> 32'(stale_event_channel_i) < NumChannels);
+
+  // A restart overwrites the front-end sets, so the previous one must be fully taken
+  assert property (restart_valid_i |-> !owed_restart_q && owed_fe_commit_q == '0 &&
+                   owed_fe_command_q == '0 && owed_fe_mode_q == '0);
+
+  // Each take removes exactly one event, and no event leaves untaken
+  assert property (owed_take_i && !new_event |=> owed_count == $past(owed_count) - 1);
+  for (genvar b = 0; b <= 5 * NumChannels; b++) begin : gen_owed_check
+    assert property (owed_all[b] && !owed_take_i && !restart_valid_i |=> owed_all[b]);
+  end
 `endif
 
 endmodule
