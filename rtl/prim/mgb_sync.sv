@@ -69,6 +69,12 @@ module mgb_sync #(
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(q_o));
+`ifndef MGB_SYNC_LATE_CAPTURE
+  // Latency of exactly Stages edges
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |-> ##Stages q_o == $past(
+      d_i, Stages
+  ));
+`endif
 `endif
 
 endmodule
