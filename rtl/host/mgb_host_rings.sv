@@ -101,6 +101,9 @@ module mgb_host_rings (
   for (genvar r = 0; r < NumRings; r++) begin : gen_halt_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) ring_halt_i[r] |=> !enable_q[r]);
   end
+
+  // A register write clears the drops of one ring at most
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(drops_clear_o));
 `endif
 
 endmodule
