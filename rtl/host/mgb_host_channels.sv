@@ -88,6 +88,11 @@ module mgb_host_channels #(
 `ifndef SYNTHESIS
   // A clear reaches only the channels whose bits were written as one
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_i |=> chan_error_clear_o == '0);
+
+  // COMMIT_STATUS holds the count of every entry without wrapping
+  if (NumCommits > 2 ** CommitStatusWidth - 1) begin : gen_commit_status_check
+    $error("mgb_host_channels: COMMIT_STATUS is too narrow for NumCommits");
+  end
 `endif
 
 endmodule
