@@ -102,8 +102,13 @@ module mgb_host_rings (
     assert property (@(posedge clk_i) disable iff (!rst_ni) ring_halt_i[r] |=> !enable_q[r]);
   end
 
-  // A register write clears the drops of one ring at most
+  // A DROPS write clears one ring for one cycle
+  logic drops_write;
+
+  assign drops_write = write_i && write_ring_i && write_reg_i == RingDrops[4:0];
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(drops_clear_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !drops_write |=> drops_clear_o == '0);
 `endif
 
 endmodule
