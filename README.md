@@ -354,6 +354,13 @@ in `doc/test_plan.rst`.
   the old count. Those blocks are counted in BLOCKS_LOST but get no
   block-lost event, and when more than two restarts merge only their total
   is known. Only a two-way merge is tested (`fe_reset_merge`).
+- No test restarts the front end while the events of the previous
+  restart still wait to be recorded (for example under STOP). On a copy of
+  the tree, a scheduler that leaves its restart wait before those events
+  are taken, and an owed-event block that leaves the owed restart out of
+  its busy signal, both passed `tb_corr`. The assertion of
+  `mgb_corr_owed` that a restart finds the previous one's events taken
+  has therefore never fired in a run.
 - `make formal` fails on the correlator's `progress` task: the per-block
   progress bound (288 cycles at two channels) has no finished proof. Its
   unbounded proof (abc pdr) times out at 300 s, runs of 24 minutes at two
