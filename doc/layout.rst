@@ -76,64 +76,54 @@ adds.
 ==========================================  ==========================  ===============
 Figure                                      Result                      Measured by
 ==========================================  ==========================  ===============
-Cells, area, macros                         502,494, 109,193 um2, 20    ``make synth``
-Worst setup slack, ``clk_i``                +212 ps (ingest events)     ``make synth``
-Worst setup slack, ``fe_clk_i``             +15,805 ps                  ``make synth``
+Cells, area, macros                         505,625, 109,443 um2, 20    ``make synth``
+Worst setup slack, ``clk_i``                +169 ps (ingest events)     ``make synth``
+Worst setup slack, ``fe_clk_i``             +15,740 ps                  ``make synth``
 Worst slack, crossing bound                 +1,797 ps                   ``make synth``
-Endpoints under 300 ps                      55                          ``make synth``
-Wall time, peak memory                      74 min, 2.7 GB              ``make synth``
+Endpoints under 300 ps                      38                          ``make synth``
+Wall time, peak memory                      61 min, 2.8 GB              ``make synth``
 ==========================================  ==========================  ===============
 
-These figures are for an earlier design, before the last change of the
-C/N0 window, the start of the sample count at the 32nd ``fe_clk_i`` edge,
-the crossed-word stream to the capture and the dithered carrier table.
-``make synth`` of the present design was started beside the unit layouts
-and the tests and was stopped in ABC mapping after 2 h 15 min, unfinished.
-The run of these figures shared the machine with other jobs. Yosys took 69 of the 74 minutes (ABC mapping 21 minutes of it) and
-used at most 2.7 GB. The worst slack of each unit, and its endpoints under
-300 ps, are:
+The run shared the machine with two unit layouts and the testbench runs,
+at a load average of 12 to 20 on eight cores. Yosys took 58 of the 61
+minutes and used at most 2.8 GB. The worst slack of each unit, and its
+endpoints under 300 ps, are:
 
 ================  ==========  =====  ================================================
 Unit              Worst       Tight  Worst path
 ================  ==========  =====  ================================================
-``u_ingest``      +212 ps     29     ``u_events.abandoned_q[0]`` to ``abandoned_q[1]``
-``u_acq``         +221 ps     8      ``u_replica.multiple_acc_q[1]`` to
-                                     ``multiple_acc_q[36]``
-``u_codegen``     +244 ps     9      ``u_phase.s0_frac_q[1]`` to ``s1_carry_q[31]``
-``u_loop``        +257 ps     4      ``u_datapath.u_mac.s3_term_q[0]`` to
-                                     ``result_o[57]``
-``u_correlator``  +265 ps     5      ``u_datapath.s1_slot_q`` to the carrier NCO's
+``u_ingest``      +169 ps     34     ``push_block_q[1]`` to ``u_events.head_next_q[54]``
+``u_acq``         +274 ps     2      inverse FFT pair 3 twiddle ``cos_q[8]`` to
+                                     ``ic_q[31]``
+``u_loop``        +296 ps     1      ``u_datapath.u_mac.result_o[0]`` to
+                                     ``u_lock.power_change_q[31]``
+``u_codegen``     +297 ps     1      ``u_phase.s0_frac_q[0]`` to
+                                     ``s1_latch_frac_q[31]``
+``u_correlator``  +335 ps     0      ``u_datapath.s1_slot_q`` to the carrier NCO's
                                      stage 2 registers
-``u_timebase``    +395 ps     0
-``u_record``      +538 ps     0
-``u_host``        +590 ps     0
-ports             +1,197 ps   0
+``u_timebase``    +414 ps     0
+``u_record``      +535 ps     0
+``u_host``        +658 ps     0
+ports             +1,174 ps   0
 ================  ==========  =====  ================================================
 
-The ten worst endpoints are nine bits of the ingest's ``abandoned_q``
-count (+212 to +231 ps) and the acquisition replica's
-``multiple_acc_q[36]`` (+221 ps). The 55 endpoints under 300 ps are:
+The 38 endpoints under 300 ps are:
 
-* ingest: all 29 bits of ``u_events.abandoned_q``, each from
-  ``abandoned_q[0]`` (+212 to +297 ps),
-* acquisition: ``u_replica.multiple_acc_q[34..36]`` (+221 to +293 ps), the
-  forward FFT's pair 4 twiddle ``ic_q[30..31]`` (+250, +268 ps), the inverse
-  FFT's pair 1 twiddle ``qc_q[31]`` (+275 ps), ``u_seq.acc_frac_q[31]``
-  (+269 ps) and ``u_replica.start_remaining_q[23]`` (+283 ps),
-* code generator: the code NCO's ``u_phase`` carry and fraction registers
-  ``s1_carry_q[29..31]``, ``carry[10,11,26,27]``, ``s0_frac_q[31]`` and
-  ``s1_latch_frac_q[31]`` (+244 to +292 ps),
-* loop engine: the MAC's ``result_o[52,56,57,60]`` (+257 to +297 ps),
-* correlator: five carrier NCO stage 2 registers from ``s1_slot_q``, among
-  them ``s2_latch_low_q[31]`` (+265 to +297 ps).
+* ingest: the event queue's ``u_events.head_next_q[51..54]`` from
+  ``push_block_q[1]`` (+169 to +236 ps), and 30 bits of the abandoned-block
+  count ``u_events.abandoned_q``, each from ``abandoned_q[0]`` (+218 to
+  +271 ps),
+* acquisition: the inverse FFT's pair 3 twiddle ``ic_q[31]`` (+274 ps) and
+  ``u_replica.frac_sum_q[31]`` (+298 ps),
+* loop engine: ``u_lock.power_change_q[31]`` from the MAC (+296 ps),
+* code generator: the code NCO's ``s1_latch_frac_q[31]`` (+297 ps).
 
-The read of the acquisition sums RAM into its adder (+191 ps, 206
-endpoints) and the loop engine's bit-sync count (+42 ps), the tightest
-endpoints of the previous run, are no longer among them. That run, on the
-design before the loop engine's MAC operand registers, the acquisition
-product's join stage and the ranking stage, had 496,004 cells and 253
-endpoints under 300 ps. Synthesis maps the design again on every run, so
-these figures move by some tens of picoseconds from run to run.
+Synthesis maps the design again on every run, so these figures move by
+some tens of picoseconds from run to run. The previous run, on the design
+before the start of the sample count at the 32nd ``fe_clk_i`` edge, the
+crossed-word stream to the capture and the dithered carrier table, had
+502,494 cells and 55 endpoints under 300 ps, the worst +212 ps on the same
+abandoned-block count.
 
 The acquisition product (``mgb_acq_product``) used to feed its 16 x 16
 multiplies straight from the code-spectrum RAM output. The RAM output is

@@ -191,17 +191,11 @@ Python 3 with NumPy.
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.4 % (5,726 of 5,763) and 97.6 % (2,041 of 2,092), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
 | Formal proofs | crossing unbounded (158 s), bounded check 3 s, cover 187 s, the writer running by word 0 when the core side was released first (11 s) and its cover 142 s; conservation at 21 cycles (235 s, and 550 s for the `reported` task), cover 89 s; scheduler visits at 44 cycles (1,418 s), cover 350 s; the per-block progress bound not proved (listed open, not run); 1,636 s in all with two jobs beside `make lint test elab` | every task passes | `make formal FORMAL_OPEN=skip` in `.ci/run` on a clean clone |
-| Synthesis, full size, slow corner, before placement | 502,494 cells, 109,193 µm², 20 macros, 74 min and 2.7 GB | | `make synth` |
-| Worst setup slack, `clk_i` at 2.083 ns | +212 ps (ingest event count), 55 endpoints under 300 ps | 0 or more | `make synth` |
-| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,805 ps | 0 or more | `make synth` |
+| Synthesis, full size, slow corner, before placement | 505,625 cells, 109,443 µm², 20 macros, 61 min and 2.8 GB | | `make synth` |
+| Worst setup slack, `clk_i` at 2.083 ns | +169 ps (ingest event queue), 38 endpoints under 300 ps | 0 or more | `make synth` |
+| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,740 ps | 0 or more | `make synth` |
 
-The synthesis figures are for an earlier design, before the last change
-of the C/N0 window, the start of the sample count at the 32nd `fe_clk_i`
-edge, the crossed-word stream to the capture and the dithered carrier
-table (`doc/layout.rst` lists every endpoint under 300 ps). `make synth`
-of the present design was started beside the layouts and the tests and
-stopped in ABC mapping after 2 h 15 min, unfinished, to leave the machine
-to the tests. The
+`doc/layout.rst` lists every synthesis endpoint under 300 ps. The
 acquisition figures of `make acq` come from a run on the ranking stage
 that has since been removed, with the loop engine as it was before its
 changes. The coverage figures come from the runs of one
@@ -403,10 +397,12 @@ in `doc/test_plan.rst`.
   they are laid out as blocks at full size (`doc/layout.rst`). The
   reduced correlator configuration elaborates, synthesizes and passes the
   `tb_corr` suite (`make test`, `tb_corr_reduced`).
-- Synthesis slack before placement is thin in places: 55 endpoints under
-  300 ps, the worst the ingest's abandoned-block count (+212 ps, 29 of
-  them), then the acquisition replica, the code NCO, the loop engine's MAC
-  and the correlator's carrier NCO (+221 to +297 ps).
+- Synthesis slack before placement is thin in the ingest: 38 endpoints
+  under 300 ps, 34 of them in the ingest's event queue (its next head
+  entry from the pushed block, +169 ps, and the abandoned-block count,
+  +218 to +271 ps), then the inverse FFT's twiddle, the loop engine's
+  lock power, the code NCO and the acquisition replica (+274 to
+  +298 ps).
 - `make netlist-sim` is a directed reset and register test in Icarus on
   the netlist of `make synth`. It passes, with every control output known
   after reset. The top-level netlist test
