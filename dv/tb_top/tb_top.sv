@@ -234,6 +234,7 @@ module tb_top;
   `include "tb_top_tests_acq_stress.svh"
   `include "tb_top_tests_cover.svh"
   `include "tb_top_tests_restart.svh"
+  `include "tb_top_tests_restart_owed.svh"
   `include "tb_top_tests_capture.svh"
   `include "tb_top_run.svh"
 
