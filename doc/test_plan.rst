@@ -378,6 +378,64 @@ power_up_block0        power-up with the core released three core cycles
 reset_overlap_block0   both resets in mid-traffic, released three core cycles
                        apart with the core first and then with the front end
                        first, each checked as in power_up_block0
+fe_reset_owed          two front-end resets under STOP, with six channels
+                       running at 2.048 Msps and ``fe_clk_i`` at 10.24 MHz,
+                       host commands pending on them, seven start commits far
+                       ahead and the epoch schedule on. STOP is set as soon
+                       as block ``s`` is done. The first reset comes halfway
+                       through ``s + 1`` and the second halfway through block
+                       1 of the new count, after block 0 has reached the
+                       ring, so both markers are handled, and the second
+                       comes while STOP keeps the first restart's events
+                       from being written. A command for channel 0 and a
+                       start commit of channel 15 for block 1 are written
+                       between the resets, and STOP is cleared at the first
+                       edge that may take a sample of the newest count. The
+                       slow clock leaves the correlator 1,450 core cycles
+                       to free a slot before word 0 of that count arrives,
+                       against 816 for the lost block and the middle count's
+                       ready block by the progress bound and the handling of
+                       the first restart. At
+                       40.96 MHz it has 365, and block 0 met a busy slot in
+                       a first run, which the specification allows. The
+                       events must come exactly in this order: channel 15's
+                       commit refused late and the block-lost event of
+                       ``s + 1``, seven commit cancels, six command
+                       cancels, a restart that stops the six channels with
+                       the epoch bit set, block 1 lost, a restart that stops
+                       none, and the three commits below. BLOCKS_LOST must
+                       grow by two, FIFO_DROPS and SLOT_BUSY must not change,
+                       CHAN_ERROR must hold the six channels, every channel
+                       status must show no enable, commit or command with its
+                       generation and loop mode kept, and FE_RESTART and
+                       CHANNEL_ERROR must be raised. BLOCK_INDEX reads 0
+                       while block 1 of the newest count fills, SAMPLE_INDEX
+                       follows that count, and three start commits and an
+                       epoch written once both restart events are in memory
+                       apply and measure at block 0. Records match the model
+fe_reset_owed_hw       the same with channels 2 to 5 in hardware loops and
+                       STOP timed so that channel 5 has a code-period
+                       boundary in block ``s + 1``. Its invalid dump there
+                       must be in memory, so the last visits before the
+                       first marker leave a loop-engine command owed. How
+                       long the restart waits for it cannot be seen at the
+                       ports
+fe_reset_merge_three   three front-end resets under STOP with four channels
+                       running as in fe_reset_owed, in block ``s + 7``, in
+                       block 3 of the next count and in block 2 of the count
+                       after, so the three markers merge. A command and a
+                       commit written after the first reset and a commit
+                       written after the second must be cancelled with the
+                       rest. The events must be block-lost events for
+                       ``s + 5`` to ``s + 7``, eight commit cancels, four
+                       command cancels, one restart that stops the four
+                       channels, block-lost events for 0 to 2 of the newest
+                       count (STOP is cleared early in block 2), and the
+                       four commits that start the channels again at block
+                       7. BLOCKS_LOST and
+                       SLOT_BUSY grow by 13, the six events and the seven
+                       abandoned blocks, BLOCK_INDEX reads 3 while block 4
+                       fills, and records match the model
 host_commit_pending    four start commits for one block, a reprogram and a
                        stop commit for one block, a late commit under STOP, a
                        cancelled commit and a new start of the stopped
