@@ -363,14 +363,30 @@ in `doc/test_plan.rst`.
 - A front-end reset that merges with a queued one abandons the rest of
   the old count. Those blocks are counted in BLOCKS_LOST but get no
   block-lost event, and when more than two restarts merge only their total
-  is known. Only a two-way merge is tested (`fe_reset_merge`).
-- No test restarts the front end while the events of the previous
-  restart still wait to be recorded (for example under STOP). On a copy of
-  the tree, a scheduler that leaves its restart wait before those events
-  are taken, and an owed-event block that leaves the owed restart out of
-  its busy signal, both passed `tb_corr`. The assertion of
-  `mgb_corr_owed` that a restart finds the previous one's events taken
-  has therefore never fired in a run.
+  is known. A two-way merge (`fe_reset_merge`) and a three-way merge with
+  channels running (`fe_reset_merge_three`) are tested.
+- `fe_reset_owed` and `fe_reset_owed_hw` reset the front end twice under
+  STOP, with a ready block between the two resets, so the second reset
+  comes while the first restart's events cannot be written, and the
+  correlator handles both markers right after STOP is cleared. Every event
+  is checked in order, and both pass on seeds 1 and 2. Whether the second
+  marker is reached before the first restart's events are all taken
+  cannot be seen at the ports. On a copy of the tree, a scheduler that
+  leaves its restart wait before those events are taken, and an
+  owed-event block that leaves the owed restart out of its busy signal,
+  both passed `tb_corr`. They have not been run against the new tests,
+  and no run has shown that the assertion of `mgb_corr_owed` that a
+  restart finds the previous one's events taken can fire.
+- With STOP cleared at the first sample edge of a new count at 40.96 MHz,
+  block 0 of that count met a busy ring slot in a first run of
+  `fe_reset_owed`. The specification allows it, because by the progress
+  bound the correlator may still owe 816 cycles of visits when word 0
+  needs its slot about 365 core cycles after the clear. The test therefore
+  runs `fe_clk_i` at 10.24 MHz.
+- The reference model neither reports the loop-mode cancels of a
+  front-end restart nor clears a loop-engine command pending at one, so no
+  top-level test has a mode change or a loop command pending at a restart
+  (`tb_corr` test `hw_loops` has the mode change, with the model off).
 - `make formal` fails on the correlator's `progress` task: the per-block
   progress bound (288 cycles at two channels) has no finished proof. Its
   unbounded proof (abc pdr) times out at 300 s, runs of 24 minutes at two
