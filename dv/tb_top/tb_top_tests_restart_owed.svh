@@ -402,8 +402,7 @@ task automatic test_fe_reset_merge_three();
   compare_all();
   fe_epoch_base += 2;
 
-  read_block_index(done);
-  target = done + 4;
+  target = 7;
   for (int c = 0; c < int'(MergeChannels); c++) commit_ca(c, c, sat_prn(c), target);
   wait_channels_enabled(MergeChannels);
   run_blocks(10);
