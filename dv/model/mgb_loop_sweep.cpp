@@ -257,6 +257,12 @@ int run_pull(bool third, double cerr, unsigned seed) {
   // after the switch: measurements with the PLL lock flag clear, and the first with bit sync
   std::vector<int> unlocked(cases, 0), measured(cases, 0);
   std::vector<uint64_t> sync_at(cases, ~0ull), unlocked_last(cases, ~0ull);
+  // the carrier rate that the switch commit carries, against the truth at its measurement
+  std::vector<double> switch_hz(cases, 0.0);
+  // Study setting: PULL_SWITCH_MEAN=n commits the mean carrier rate of the channel's last n
+  // measurements at the switch instead of the rate of the last one.
+  const int rate_mean = std::getenv("PULL_SWITCH_MEAN") ? std::atoi(std::getenv("PULL_SWITCH_MEAN")) : 1;
+  std::vector<std::vector<int32_t>> rates(cases);
   const uint64_t last_block = target + 4 * (2600 + 1300);
   for (uint64_t b = 0; b < last_block; ++b) {
     feed_block(fe, model, b);
@@ -278,6 +284,8 @@ int run_pull(bool third, double cerr, unsigned seed) {
                     code_error(t, r), int(lock), int((r.beat[6] >> 18) & 1), double(r.beat[6] & 0xffff) / 256.0);
       }
       if (!switched[c]) {
+        rates[c].push_back(int32_t(uint32_t(r.beat[3])));
+        if (int(rates[c].size()) > std::max(rate_mean, 1)) rates[c].erase(rates[c].begin());
         if (!lock) lock_from[c] = ~0ull;
         else if (lock_from[c] == ~0ull) lock_from[c] = r.beat[1];
         if (lock_from[c] != ~0ull && r.beat[1] - lock_from[c] >= 100 * 2048) {
@@ -289,8 +297,11 @@ int run_pull(bool third, double cerr, unsigned seed) {
           // measured code rate holds the DLL's last correction, noise included, which
           // would stay in the new loop's code integrator.
           mgb::Commit s = ca_commit(model, c, kPrns[c], 1, 1, to);
-          const double doppler = double(int32_t(uint32_t(r.beat[3]))) / 4294967296.0 * kFs;
-          s.track.carrier_rate = uint32_t(r.beat[3]);
+          double mean_rate = 0.0;
+          for (int32_t rate : rates[c]) mean_rate += rate;
+          mean_rate /= double(rates[c].size());
+          const double doppler = mean_rate / 4294967296.0 * kFs;
+          s.track.carrier_rate = uint32_t(int32_t(std::lround(mean_rate)));
           s.track.code_rate = uint32_t(kChipRate * (1.0 + doppler / 1575.42e6) / kFs * 4294967296.0 + 0.5);
           s.track.carrier_phase = r.beat[2] + uint64_t(int64_t(int32_t(uint32_t(r.beat[3]))) * int64_t(distance));
           uint64_t position = (((r.beat[4] >> 32) & 0xffffff) << 32) | uint32_t(r.beat[4]);
@@ -303,6 +314,7 @@ int run_pull(bool third, double cerr, unsigned seed) {
           lock_at[c] = lock_from[c];
           switch_block[c] = to;
           switched[c] = true;
+          switch_hz[c] = doppler - truth(fe, c, long(r.beat[1])).doppler;
         }
       }
       if (switched[c] && r.beat[1] >= 512 * switch_block[c]) {
@@ -341,9 +353,10 @@ int run_pull(bool third, double cerr, unsigned seed) {
         unlocked_last[k] == ~0ull ? -1.0 : double(unlocked_last[k] - 512 * switch_block[k]) / 2048.0;
     std::printf("PULL order=%d freq_error=%+.0f code_error=%+.2f lock_ms=%.1f bound_ms=%ld held=%d sync=%d "
                 "unlocked_after_switch=%d/%d last_unlocked_ms=%.0f sync_after_switch_ms=%.0f worst_phase=%.3f "
-                "worst_code=%.3f %s\n",
+                "worst_code=%.3f switch_hz=%+.2f %s\n",
                 third ? 3 : 2, -250.0 + 125.0 * k, cerr, lock_ms, bound_ms, int(held[k]), int(synced[k]),
-                unlocked[k], measured[k], clear_ms, sync_ms, worst_phase[k], worst_code[k], ok ? "ok" : "FAIL");
+                unlocked[k], measured[k], clear_ms, sync_ms, worst_phase[k], worst_code[k], switch_hz[k],
+                ok ? "ok" : "FAIL");
   }
   std::printf("%d passed, %d failed\n", cases - failures, failures);
   return failures ? 1 : 0;
@@ -547,6 +560,17 @@ int run_recovery(unsigned seed) {
   return failures ? 1 : 0;
 }
 
+std::vector<double> number_list(const std::string &list) {
+  std::vector<double> values;
+  for (size_t at = 0; at <= list.size();) {
+    const size_t comma = list.find(',', at);
+    values.push_back(std::atof(list.substr(at, comma - at).c_str()));
+    if (comma == std::string::npos) break;
+    at = comma + 1;
+  }
+  return values;
+}
+
 // Pooled variance about each channel's mean and the relative standard error of the
 // standard deviation from batch variances, as the top-level jitter test takes them
 void jitter_estimate(const std::vector<std::vector<double>> &errors, size_t batch, double &sigma,
@@ -585,7 +609,19 @@ int run_jitter(unsigned seed, const std::vector<double> &offsets, long settle_ms
   const int channels = 8;
   const bool at_offset = !offsets.empty();
   const double jitter_dopplers[8] = {-3500.0, -2700.0, -1900.0, 1600.0, 2400.0, 3200.0, -3100.0, 2000.0};
-  const double clean_phases[8] = {41.3, 755.3, 863.3, 812.3, 55.3, 702.3, 261.3, 132.3};
+  std::vector<double> clean_phases = {41.3, 755.3, 863.3, 812.3, 55.3, 702.3, 261.3, 132.3};
+  // Study settings: JITTER_PHASES replaces the code phases of the offset runs, and
+  // JITTER_SATELLITES lists the satellites left in the signal, the noise unchanged.
+  if (const char *list = std::getenv("JITTER_PHASES")) {
+    const std::vector<double> phases = number_list(list);
+    for (size_t k = 0; k < phases.size() && k < clean_phases.size(); ++k) clean_phases[k] = phases[k];
+  }
+  std::vector<bool> present(channels, true);
+  if (const char *list = std::getenv("JITTER_SATELLITES")) {
+    present.assign(channels, false);
+    for (double k : number_list(list))
+      if (k >= 0 && k < channels) present[size_t(k)] = true;
+  }
   const int fe = mgb_fe_create(kFs, seed);
   std::vector<double> hz(channels);
   for (int k = 0; k < channels; ++k) {
@@ -593,6 +629,7 @@ int run_jitter(unsigned seed, const std::vector<double> &offsets, long settle_ms
     mgb_fe_sat_ca(fe, k, kPrns[k]);
     mgb_fe_sat_signal(fe, k, 45.0, kChipRate, at_offset ? clean_phases[k] : 41.3 + 123.9 * k, 0.1 * k, 0, 20460);
     mgb_fe_sat_dynamics(fe, k, hz[k], 0.0, 0.0, -1);
+    if (!present[k]) mgb_fe_sat_enable(fe, k, 0);
   }
   mgb::Model model;
   model.set_option(mgb::kOptLoopEngine, 1);
@@ -719,11 +756,14 @@ int main(int argc, char **argv) {
   const int fe = mgb_fe_create(kFs, seed);
   double power = 0.0;
   std::vector<Case> result(cases);
+  // Study setting: SWEEP_CN0_SHIFT_DB moves every satellite's C/N0 in the front end, while the
+  // cases and their bounds keep their nominal C/N0.
+  const double shift_db = std::getenv("SWEEP_CN0_SHIFT_DB") ? std::atof(std::getenv("SWEEP_CN0_SHIFT_DB")) : 0.0;
   for (int k = 0; k < cases; ++k) {
     result[k].cn0 = 30.0 + 5.0 * k;
     power += std::pow(10.0, result[k].cn0 / 10.0);
     mgb_fe_sat_ca(fe, k, kPrns[k]);
-    mgb_fe_sat_signal(fe, k, result[k].cn0, kChipRate, 41.3 + 123.9 * k + 20460.0, 0.1 * k, 1, 20460);
+    mgb_fe_sat_signal(fe, k, result[k].cn0 + shift_db, kChipRate, 41.3 + 123.9 * k + 20460.0, 0.1 * k, 1, 20460);
     mgb_fe_sat_dynamics(fe, k, kDopplers[(k + periods) % 8], dynamic ? ((k % 2) ? -6.0 : 6.0) : 0.0, 0.0, -1);
   }
 
