@@ -57,6 +57,11 @@
 #         at fixed phases, in seconds. DITHER_ARGS=--loop adds the PLL jitter
 #         of each table at carrier offsets from 0 to 700 Hz, about 30 s per
 #         offset and table.
+# carrier-study  One loop run of the reference model (STUDY_RUN, the
+#         arguments of mgb_loop_sweep, by default the jitter run of SEED) on
+#         a study build whose wipe-off takes the replica CARRIER: the table,
+#         an exact replica, parts of the table's error, the earlier 16-entry
+#         table or another block term of the dither (dv/model/README.md).
 # jitter  The top-level jitter tests at full length, outside CI (ten minutes
 #         or more each): PLL and DLL thermal-noise jitter at 45 dB-Hz against
 #         theory, with the statistical error of each estimate, at the
@@ -119,7 +124,7 @@ SYN_FLOW = cd $(SYN_DIR) && TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_H
 
 .PHONY: all lint elab test coverage formal mutants synth pnr netlist-sim netlist-test netlist-test-rtl \
   netlist-case acq-model acq-peaks acq-budget \
-  acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study dither-study clean
+  acq-noise acq jitter cn0-sweep pull-in-sweep loop-model cn0-study pull-in-study dither-study carrier-study clean
 
 all: lint test elab
 
@@ -242,6 +247,12 @@ pull-in-study:
 
 dither-study:
 	python3 dv/tb_loop/dither_study.py --seed $(SEED) $(DITHER_ARGS)
+
+CARRIER ?= exact
+
+carrier-study:
+	$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD_DIR))/model SEED=$(SEED) \
+	  CARRIER=$(CARRIER) $(if $(STUDY_RUN),STUDY_RUN="$(STUDY_RUN)") carrier-study
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

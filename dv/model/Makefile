@@ -12,7 +12,7 @@ VROOT := $(shell verilator --getenv VERILATOR_ROOT 2> /dev/null)
 WINDOWS ?= 8
 SEED ?= 1
 
-.PHONY: test build run clean sweep pull-sweep realign recovery jitter loop-model
+.PHONY: test build run clean sweep pull-sweep realign recovery jitter loop-model carrier-study
 
 build: $(BUILD)/mgb_model_selftest
 
@@ -81,6 +81,31 @@ loop-model:
 	  $(MAKE) --no-print-directory $$t || failed=1; \
 	done; \
 	test $$failed -eq 0
+
+# Carrier-table study: the loop runs on a copy of the model whose wipe-off calls
+# study_wipe() of mgb_carrier_study.cpp, which takes the replica CARRIER. The
+# copy is made here so that the model the testbenches use has no study switch,
+# and the build fails if the copy lost its table lines or gained no hook.
+STUDY := $(BUILD)/carrier-study
+CARRIER ?= exact
+STUDY_RUN ?= jitter $(SEED)
+
+$(STUDY)/mgb_loop_sweep: $(ROOT)/dv/model/mgb_carrier_study.cpp $(ROOT)/dv/model/mgb_loop_sweep.cpp \
+    $(ROOT)/dv/model/mgb_model.cpp $(ROOT)/dv/model/mgb_model_loop.cpp $(ROOT)/dv/plant/mgb_fe_model.cpp \
+    $(wildcard $(ROOT)/dv/model/*.h)
+	mkdir -p $(STUDY)
+	sed -e 's/^\( *\)wipe_i\[lane\] = level_i \* kCosTable\[k\] + level_q \* kSinTable\[k\];/\1study_wipe(level_i, level_q, ch.phi, n, block, wipe_i[lane], wipe_q[lane]);/' \
+	  -e '/^ *wipe_q\[lane\] = level_q \* kCosTable\[k\] - level_i \* kSinTable\[k\];/d' \
+	  -e 's/^namespace mgb {$$/namespace mgb {\nvoid study_wipe(int, int, uint64_t, int, uint64_t, int \&, int \&);/' \
+	  $(ROOT)/dv/model/mgb_model.cpp > $(STUDY)/mgb_model_study.cpp
+	test $$(grep -c 'study_wipe(' $(STUDY)/mgb_model_study.cpp) -eq 2
+	! grep -q 'kCosTable\[k\]' $(STUDY)/mgb_model_study.cpp
+	g++ -O2 -std=c++17 -Wall -Wextra -Wno-unused-variable -I$(ROOT)/dv/model -I$(VROOT)/include/vltstd -o $@ \
+	  $(ROOT)/dv/model/mgb_carrier_study.cpp $(ROOT)/dv/model/mgb_loop_sweep.cpp $(STUDY)/mgb_model_study.cpp \
+	  $(ROOT)/dv/model/mgb_model_loop.cpp $(ROOT)/dv/plant/mgb_fe_model.cpp
+
+carrier-study: $(STUDY)/mgb_loop_sweep
+	MGB_CARRIER=$(CARRIER) $(STUDY)/mgb_loop_sweep $(STUDY_RUN)
 
 clean:
 	rm -rf $(BUILD)

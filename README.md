@@ -156,6 +156,7 @@ Outside CI:
 | `make cn0-sweep`, `make pull-in-sweep` | the top-level C/N0 and pull-in sweeps at full length |
 | `make loop-model` | the C/N0 and pull-in sweeps, realignment, recovery and jitter on the reference model with the front-end model |
 | `make cn0-study`, `make pull-in-study` | NumPy studies of the C/N0 estimator and of pull-in |
+| `make carrier-study` | one loop run of the reference model with another carrier replica or dither (`dv/model/README.md`) |
 | `make acq` | the 100 acquisition trials, the 32-code search, the throughput run, the noise-lag run and the handover test on seeds 1 to 5 |
 | `make acq-model`, `make acq-peaks`, `make acq-budget`, `make acq-noise` | NumPy studies of the acquisition chain: fixed-point loss, a paired comparison of peak statistics, the loss budget and noise-only statistics |
 

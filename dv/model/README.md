@@ -153,3 +153,44 @@ channel's tracking every 20 ms. `mgb_loop_sweep jitter SEED OFFSETS SETTLE_MS
 MEASURE_MS` runs the jitter with the carrier offsets of the comma-separated
 list taken in turn by the eight channels, so `0,3,-3,12,-12,0,3,-3 300
 1200` is the run of `jitter_low_short`.
+
+## Carrier-table study
+
+`make carrier-study CARRIER=name STUDY_RUN="..."` runs one loop run of
+`mgb_loop_sweep` (its arguments in `STUDY_RUN`, by default the jitter run
+of `SEED`) on a study build of the model. The build copies
+`mgb_model.cpp` into the build folder and replaces the two wipe-off lines
+with a call to `study_wipe()` of `mgb_carrier_study.cpp`, so the model
+that the testbenches use keeps no study switch. The replicas are:
+
+| `CARRIER` | Replica |
+|---|---|
+| `table` | the specified table and dither, bit for bit the product model |
+| `table_scaled` | the same, every wiped sample times 16 |
+| `exact` | `exp(-j theta)` of the full 32-bit phase at the table's mean gain of 2.68, times `MGB_CARRIER_SCALE` (16 unless set) and rounded |
+| `fine32` | the dithered index into exact entries at `(k - 1.5)/32` cycle |
+| `angle`, `length` | the table's angle at the mean gain, or the exact phase at the table's length |
+| `table16`, `table16_scaled` | the earlier 16-entry table indexed by `PHI[31:28]` without dither, and the same times 16 |
+| `dither_ms`, `dither_xor`, `dither_xor4` | the table with other block terms of the dither: `(91 b mod 512) XOR ((b >> 2) mod 4)`, `91 (b XOR ((b >> 2) mod 4)) mod 512`, and the latter with bits 3:2 of `b` also turned by bits 5:4 |
+
+The gain matters beyond the signal-to-noise ratio. At 30 dB-Hz with 2 ms
+integrations the PLL lock detector works near its truncations at the
+table's gain, so a replica at 16 times the gain holds the lock flag more
+often than the same replica at the table's gain. Replicas are therefore
+compared at one scale (`table_scaled` against `exact`), or at the table's
+gain (`MGB_CARRIER_SCALE=1`). The C/N0 sweep's truth subtracts the table's
+loss of 0.39 dB whatever the replica, so another replica reads high by the
+difference of the losses.
+
+The loop runs take a few study settings from the environment, in the
+product build as well. They leave every run as it is when unset.
+
+| Setting | Run | Effect |
+|---|---|---|
+| `JITTER_SATELLITES=0,5` | jitter | only the listed satellites are in the signal, the noise unchanged |
+| `JITTER_PHASES=41.3,...` | jitter at carrier offsets | the satellites' code phases in chips |
+| `PULL_SWITCH_MEAN=20` | pull-in | the switch commit takes the mean carrier rate of the channel's last 20 measurements instead of the last one |
+| `SWEEP_CN0_SHIFT_DB=-0.39` | C/N0 sweep | every satellite's C/N0 moved in the front end, the cases and their bounds unchanged |
+
+The pull-in sweep prints `switch_hz`, the error of the carrier rate that
+the switch commit carries against the truth at its measurement.
