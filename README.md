@@ -366,12 +366,15 @@ in `doc/test_plan.rst`.
   correlator handles both markers right after STOP is cleared. Every event
   is checked in order, and both pass on seeds 1 and 2. Whether the second
   marker is reached before the first restart's events are all taken
-  cannot be seen at the ports. On a copy of the tree, a scheduler that
-  leaves its restart wait before those events are taken, and an
-  owed-event block that leaves the owed restart out of its busy signal,
-  both passed `tb_corr`. They have not been run against the new tests,
-  and no run has shown that the assertion of `mgb_corr_owed` that a
-  restart finds the previous one's events taken can fire.
+  cannot be seen at the ports. Two faults were planted on copies of the
+  tree as deliberate test bugs. A scheduler that leaves its restart wait
+  before those events are taken passes `tb_corr` but fails
+  `fe_reset_owed` and `fe_reset_owed_hw` (on the assertion of
+  `mgb_corr_owed` that a restart finds the previous one's events taken)
+  and `fe_reset_merge_three` (records and events differ from the model).
+  An owed-event block that leaves the owed restart out of its busy signal
+  passes `tb_corr` and all six restart tests of `tb_top`, so that term of
+  the busy signal is not shown to matter by any test.
 - With STOP cleared at the first sample edge of a new count at 40.96 MHz,
   block 0 of that count met a busy ring slot in a first run of
   `fe_reset_owed`. The specification allows it, because by the progress
