@@ -35,10 +35,16 @@ module mgb_cdc_fifo #(
 
   typedef logic [PointerWidth-1:0] pointer_t;
 
-  (* anyseq *) logic start;
-  (* anyseq *) logic full;
-  (* anyseq *) logic present;
-  (* anyseq *) logic held;
+  logic start;
+  logic full;
+  logic present;
+  logic held;
+
+  mgb_formal_free #(
+      .Width(4)
+  ) u_free (
+      .value_o({start, full, present, held})
+  );
 
   logic run_q;
   logic run_seen_q;

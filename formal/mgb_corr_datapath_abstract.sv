@@ -103,9 +103,15 @@ module mgb_corr_datapath
   end
 
   // Result, free and fixed when the visit is done
-  (* anyseq *) mgb_corr_result_t free_result;
+  mgb_corr_result_t free_result;
   mgb_corr_result_t [VisitSlots-1:0] result_q;
   logic [VisitSlots-1:0] done_q;
+
+  mgb_formal_free #(
+      .Width($bits(mgb_corr_result_t))
+  ) u_free_result (
+      .value_o(free_result)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -33,9 +33,10 @@ progress: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-visits: read_slang -D FORMAL --top mgb_correlator_formal mgb_pkg.sv mgb_reset_sync.sv mgb_ram_sp_abstract.sv mgb_ram_1r1w_abstract.sv mgb_fifo.sv mgb_corr_pending.sv mgb_corr_preload.sv mgb_corr_sched.sv mgb_corr_join.sv mgb_corr_datapath_abstract.sv mgb_corr_owed.sv mgb_corr_dump.sv mgb_correlator.sv mgb_correlator_formal.sv
-progress: read_slang -D FORMAL -D PROGRESS --top mgb_correlator_formal mgb_pkg.sv mgb_reset_sync.sv mgb_ram_sp_abstract.sv mgb_ram_1r1w_abstract.sv mgb_fifo.sv mgb_corr_pending.sv mgb_corr_preload.sv mgb_corr_sched.sv mgb_corr_join.sv mgb_corr_datapath_abstract.sv mgb_corr_owed.sv mgb_corr_dump.sv mgb_correlator.sv mgb_correlator_formal.sv
-cover: read_slang -D FORMAL -D PROGRESS --top mgb_correlator_formal mgb_pkg.sv mgb_reset_sync.sv mgb_ram_sp_abstract.sv mgb_ram_1r1w_abstract.sv mgb_fifo.sv mgb_corr_pending.sv mgb_corr_preload.sv mgb_corr_sched.sv mgb_corr_join.sv mgb_corr_datapath_abstract.sv mgb_corr_owed.sv mgb_corr_dump.sv mgb_correlator.sv mgb_correlator_formal.sv
+read_verilog -formal -sv -D MGB_FREE_BODY mgb_formal_free.sv
+visits: read_slang --blackboxed-module mgb_formal_free -D FORMAL --top mgb_correlator_formal mgb_pkg.sv mgb_formal_free.sv mgb_reset_sync.sv mgb_ram_sp_abstract.sv mgb_ram_1r1w_abstract.sv mgb_fifo.sv mgb_corr_pending.sv mgb_corr_preload.sv mgb_corr_sched.sv mgb_corr_join.sv mgb_corr_datapath_abstract.sv mgb_corr_owed.sv mgb_corr_dump.sv mgb_correlator.sv mgb_correlator_formal.sv
+progress: read_slang --blackboxed-module mgb_formal_free -D FORMAL -D PROGRESS --top mgb_correlator_formal mgb_pkg.sv mgb_formal_free.sv mgb_reset_sync.sv mgb_ram_sp_abstract.sv mgb_ram_1r1w_abstract.sv mgb_fifo.sv mgb_corr_pending.sv mgb_corr_preload.sv mgb_corr_sched.sv mgb_corr_join.sv mgb_corr_datapath_abstract.sv mgb_corr_owed.sv mgb_corr_dump.sv mgb_correlator.sv mgb_correlator_formal.sv
+cover: read_slang --blackboxed-module mgb_formal_free -D FORMAL -D PROGRESS --top mgb_correlator_formal mgb_pkg.sv mgb_formal_free.sv mgb_reset_sync.sv mgb_ram_sp_abstract.sv mgb_ram_1r1w_abstract.sv mgb_fifo.sv mgb_corr_pending.sv mgb_corr_preload.sv mgb_corr_sched.sv mgb_corr_join.sv mgb_corr_datapath_abstract.sv mgb_corr_owed.sv mgb_corr_dump.sv mgb_correlator.sv mgb_correlator_formal.sv
 prep -top mgb_correlator_formal
 visits: chformal -assert -remove mgb_correlator_formal %n
 progress: chformal -assert -remove mgb_correlator_formal %n
@@ -46,6 +47,7 @@ opt_clean -purge
 
 [files]
 ../rtl/mgb_pkg.sv
+mgb_formal_free.sv
 ../rtl/prim/mgb_reset_sync.sv
 mgb_ram_sp_abstract.sv
 mgb_ram_1r1w_abstract.sv

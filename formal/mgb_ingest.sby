@@ -33,13 +33,15 @@ reported: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-bmc: read_slang -D FORMAL --top mgb_ingest_formal mgb_pkg.sv mgb_reset_sync.sv mgb_cdc_fifo_abstract.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv
-cover: read_slang -D FORMAL --top mgb_ingest_formal mgb_pkg.sv mgb_reset_sync.sv mgb_cdc_fifo_abstract.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv
-reported: read_slang -D FORMAL -D REPORTED --top mgb_ingest_formal mgb_pkg.sv mgb_reset_sync.sv mgb_cdc_fifo_abstract.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv
+read_verilog -formal -sv -D MGB_FREE_BODY mgb_formal_free.sv
+bmc: read_slang --blackboxed-module mgb_formal_free -D FORMAL --top mgb_ingest_formal mgb_pkg.sv mgb_formal_free.sv mgb_reset_sync.sv mgb_cdc_fifo_abstract.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv
+cover: read_slang --blackboxed-module mgb_formal_free -D FORMAL --top mgb_ingest_formal mgb_pkg.sv mgb_formal_free.sv mgb_reset_sync.sv mgb_cdc_fifo_abstract.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv
+reported: read_slang --blackboxed-module mgb_formal_free -D FORMAL -D REPORTED --top mgb_ingest_formal mgb_pkg.sv mgb_formal_free.sv mgb_reset_sync.sv mgb_cdc_fifo_abstract.sv mgb_ram_sp_abstract.sv mgb_ingest_events.sv mgb_ingest.sv mgb_ingest_formal.sv
 prep -top mgb_ingest_formal
 
 [files]
 ../rtl/mgb_pkg.sv
+mgb_formal_free.sv
 ../rtl/prim/mgb_reset_sync.sv
 mgb_cdc_fifo_abstract.sv
 mgb_ram_sp_abstract.sv

@@ -17,8 +17,14 @@ module mgb_ram_sp #(
     output logic [       Width-1:0] rdata_o
 );
 
-  (* anyseq *)logic [Width-1:0] read_value;
+  logic [Width-1:0] read_value;
   logic [Width-1:0] rdata_q;
+
+  mgb_formal_free #(
+      .Width(Width)
+  ) u_read_value (
+      .value_o(read_value)
+  );
 
   always_ff @(posedge clk_i) begin
     if (req_i && !we_i) begin
