@@ -4,7 +4,7 @@
 // accumulators are replaced by a delay line of the same length, so each
 // visit is done in the same cycle as in the real datapath, and the visit's
 // result, its dump, measurement and error flags included, is a free value
-// fixed when the visit is done.
+// fixed when the visit is done, within the datapath's rule for dumps.
 module mgb_corr_datapath
   import mgb_pkg::*;
 #(
@@ -129,6 +129,15 @@ module mgb_corr_datapath
   always_ff @(posedge clk_i) begin
     if (end_q[Stages-1]) begin
       result_q[end_slot_q[Stages-1]] <= free_result;
+    end
+  end
+
+  // The datapath dumps only in a visit that streams and starts accumulating
+  // (specification, "Integration and dumps"), which the real module asserts.
+  // Without this rule a commit's visit could end with a second dump.
+  always_comb begin
+    if (end_q[Stages-1] && free_result.dump) begin
+      assume (slot_i[end_slot_q[Stages-1]].stream && slot_i[end_slot_q[Stages-1]].accumulating);
     end
   end
 

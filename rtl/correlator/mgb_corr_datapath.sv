@@ -513,6 +513,15 @@ module mgb_corr_datapath
   // Slots finish in order and only once
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s6_valid && s6_control.last |-> !done_q[s6_control.slot]);
+
+  // A finished visit has dumped only if it streams and started accumulating.
+  // A commit's visit starts with accumulating clear, so this keeps its dumps
+  // to the truncated one, and the formal stand-in of this module assumes it.
+  for (genvar slot = 0; slot < VisitSlots; slot++) begin : gen_dump_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     done_q[slot] && dump_q[slot] |->
+                     slot_i[slot].stream && slot_i[slot].accumulating);
+  end
 `endif
 
 endmodule
