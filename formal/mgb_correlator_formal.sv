@@ -652,6 +652,7 @@ module mgb_correlator_formal
       // The code generator model stays in step with the visits
       assert (!(cg_group_ready && cg_group_valid_i && cg_loads_q == '0));
     end
+`elsif INVARIANTS
 `else
     if (rst_n) begin
       // The scheduler is ready for the next block within the bound
@@ -663,6 +664,294 @@ module mgb_correlator_formal
     end
 `endif
   end
+
+`ifdef PROGRESS
+  // Helper invariants of the progress proof. They read the design's own state
+  // through hierarchical references and are proved by k-induction in the
+  // invariants task, and again with the bound in the progress task.
+  localparam logic [4:0] StIdle = 5'd0;
+  localparam logic [4:0] StBlock = 5'd1;
+  localparam logic [4:0] StRead0 = 5'd6;
+  localparam logic [4:0] StApply3 = 5'd13;
+  localparam logic [4:0] StNextPick = 5'd14;
+  localparam logic [4:0] StNextSelect = 5'd15;
+  localparam logic [4:0] StIssue = 5'd16;
+  localparam logic [4:0] StRestartDrain = 5'd17;
+  localparam logic [4:0] StRestartWait = 5'd19;
+  localparam int unsigned KindTruncated = 0;
+  localparam int unsigned KindDump = 2;
+  localparam int unsigned EndStages = 6;
+
+  // Scheduler and preload
+  logic [4:0] sched_state;
+  mgb_block_tag_t sched_tag;
+  channel_t sched_channel;
+  channel_t sched_next_channel;
+  mgb_corr_visit_t staged;
+  logic load_pending;
+  logic staged_loaded;
+  logic [NumChannels-1:0] chan_busy;
+  logic [NumChannels-1:0] loop_out;
+
+  assign sched_state = u_correlator.u_sched.state_q;
+  assign sched_tag = u_correlator.u_sched.tag_q;
+  assign sched_channel = u_correlator.u_sched.channel_q;
+  assign sched_next_channel = u_correlator.u_sched.next_channel_q;
+  assign staged = u_correlator.u_sched.u_preload.visit_q;
+  assign load_pending = u_correlator.u_sched.u_preload.load_pending_q;
+  assign chan_busy = u_correlator.u_sched.busy_q;
+  assign loop_out = u_correlator.u_sched.loop_out_q;
+
+  // A staged streaming visit whose code generator load was taken
+  assign staged_loaded = (sched_state inside {StNextPick, StNextSelect, StIssue}) && staged.stream
+      && !load_pending;
+
+  // Visit slots
+  mgb_corr_visit_t [VisitSlots-1:0] slot;
+  mgb_corr_result_t [VisitSlots-1:0] result;
+  logic [VisitSlots-1:0] slot_valid;
+  logic [VisitSlotWidth-1:0] slot_write;
+  logic [VisitSlots-1:0] requested;
+  logic [VisitSlots-1:0] joined;
+  logic [VisitSlots-1:0] done;
+  logic [VisitSlotWidth-1:0] request_slot;
+  logic [VisitSlotWidth-1:0] join_slot;
+  logic [GroupWidth-1:0] request_group;
+  logic [GroupWidth-1:0] join_group;
+  logic [EndStages-1:0] end_line;
+  logic [EndStages-1:0][VisitSlotWidth-1:0] end_line_slot;
+
+  assign slot = u_correlator.u_sched.slot_q;
+  assign result = u_correlator.u_datapath.result_o;
+  assign slot_valid = u_correlator.u_sched.slot_valid_q;
+  assign slot_write = u_correlator.u_sched.slot_write_q;
+  assign requested = u_correlator.u_datapath.u_join.requested_q;
+  assign joined = u_correlator.u_datapath.u_join.joined_q;
+  assign done = u_correlator.u_datapath.done_q;
+  assign request_slot = u_correlator.u_datapath.u_join.request_slot_q;
+  assign join_slot = u_correlator.u_datapath.u_join.join_slot_q;
+  assign request_group = u_correlator.u_datapath.u_join.request_group_q;
+  assign join_group = u_correlator.u_datapath.u_join.join_group_q;
+  assign end_line = u_correlator.u_datapath.end_q;
+  assign end_line_slot = u_correlator.u_datapath.end_slot_q;
+
+  // Visit end
+  logic end_running;
+  logic [VisitSlotWidth-1:0] seq_slot;
+  logic free_pending;
+  logic [VisitSlotWidth-1:0] free_index;
+  logic [11:0] end_pending;
+  logic [11:0] end_kinds;
+
+  assign end_running = u_correlator.u_dump.running_q;
+  assign seq_slot = u_correlator.u_dump.seq_slot_q;
+  assign free_pending = u_correlator.u_dump.free_q;
+  assign free_index = u_correlator.u_dump.free_index_q;
+  assign end_pending = u_correlator.u_dump.pending_q;
+  assign end_kinds = u_correlator.u_dump.kinds;
+
+  // The oldest live slot is the one being freed, or else the visit end's
+  logic [VisitSlotWidth-1:0] oldest;
+  logic [VisitSlotWidth-1:0] younger;
+
+  assign oldest  = free_pending ? free_index : seq_slot;
+  assign younger = oldest + 1'b1;
+
+  // Ring words and code generator loads in flight
+  logic [2:0] ring_outstanding;
+  logic [2:0] ring_level;
+  logic [VisitSlots-1:0] slot_reads;
+  logic [2:0] words_requested;
+  logic [2:0] words_joined;
+  logic [2:0] loads_open;
+  logic [VisitSlots-1:0][EndStages-1:0] ends_in_flight;
+
+  assign ring_outstanding = u_correlator.u_datapath.u_join.outstanding_q;
+  assign ring_level = u_correlator.u_datapath.u_join.ring_level;
+
+  always_comb begin
+    words_requested = '0;
+    words_joined = '0;
+    loads_open = 3'(staged_loaded);
+    for (int s = 0; s < VisitSlots; s++) begin
+      slot_reads[s] = slot[s].stream && slot[s].block_ready;
+      if (slot_valid[s] && slot_reads[s]) begin
+        if (requested[s]) begin
+          words_requested += 3'(Cfg.BlockWords);
+        end else if (request_slot == VisitSlotWidth'(s)) begin
+          words_requested += 3'(request_group);
+        end
+        if (joined[s]) begin
+          words_joined += 3'(Cfg.BlockWords);
+        end else if (join_slot == VisitSlotWidth'(s)) begin
+          words_joined += 3'(join_group);
+        end
+      end
+      if (slot_valid[s] && slot[s].stream && !joined[s]) begin
+        loads_open += 3'd1;
+      end
+      for (int k = 0; k < EndStages; k++) begin
+        ends_in_flight[s][k] = end_line[k] && end_line_slot[k] == VisitSlotWidth'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Scheduler, blocks and channels in range
+      assert (sched_state <= StRestartWait);
+      assert (block_open_q || sched_state == StIdle);
+      assert (sched_tag == tag_q);
+      assert (sched_tag.blk.block[BlockIndexWidth-1:SmallBlockWidth] == '0);
+      assert (block_index[BlockIndexWidth-1:SmallBlockWidth] == '0);
+      assert (watch_block_q[BlockIndexWidth-1:SmallBlockWidth] == '0);
+      assert (order_last_q[BlockIndexWidth-1:SmallBlockWidth] == '0);
+      assert (32'(sched_channel) < NumChannels);
+      assert (32'(sched_next_channel) < NumChannels);
+      assert (32'(staged.channel) < NumChannels);
+      if (sched_state inside {[StBlock : StIssue]}) begin
+        assert (sched_tag.blk.kind != BlockRestart);
+      end
+      if (sched_state inside {[StRestartDrain : StRestartWait]}) begin
+        assert (sched_tag.blk.kind == BlockRestart);
+      end
+      for (int s = 0; s < VisitSlots; s++) begin
+        if (slot_valid[s]) begin
+          assert (32'(slot[s].channel) < NumChannels);
+          assert (slot[s].block[BlockIndexWidth-1:SmallBlockWidth] == '0);
+        end
+      end
+
+      // Staged visit
+      if (sched_state inside {[StApply3 : StIssue]}) begin
+        assert (staged.block == sched_tag.blk.block);
+        assert (!staged.visit || staged.channel == sched_channel);
+        assert (staged.visit || sched_state == StIssue);
+        assert (staged.visit || !staged.stream);
+        assert (!staged.truncated || (staged.visit && !staged.accumulating));
+      end
+      if (load_pending) begin
+        assert ((sched_state inside {StNextPick, StNextSelect, StIssue}) && staged.stream);
+      end
+
+      // A channel being preloaded has no visit or loop command outstanding
+      if (sched_state inside {[StRead0 : StNextSelect]} || (sched_state == StIssue && staged.visit))
+      begin
+        assert (!chan_busy[sched_channel] && !loop_out[sched_channel]);
+      end
+
+      // Slots are issued, requested, joined, done and freed in order
+      if (free_pending) begin
+        assert (slot_valid[free_index] && seq_slot == free_index + 1'b1 && !end_running);
+      end
+      if (slot_valid == '0) begin
+        assert (slot_write == seq_slot && !free_pending);
+      end else if (slot_valid != '1) begin
+        assert (slot_valid[oldest] && slot_write == younger);
+      end else begin
+        assert (slot_write == oldest);
+      end
+      if (end_running) begin
+        assert (slot_valid[seq_slot] && done[seq_slot]);
+        assert ((end_pending & ~end_kinds) == '0);
+      end
+      for (int s = 0; s < VisitSlots; s++) begin
+        if (done[s]) begin
+          assert (slot_valid[s] && joined[s]);
+        end
+        if (joined[s]) begin
+          assert (slot_valid[s] && requested[s]);
+        end
+        if (requested[s]) begin
+          assert (slot_valid[s]);
+        end
+      end
+      if (slot_valid == '1) begin
+        assert (!requested[younger] || requested[oldest]);
+        assert (!joined[younger] || joined[oldest]);
+        assert (!done[younger] || done[oldest]);
+      end
+      if (slot_valid[oldest] && !requested[oldest]) begin
+        assert (request_slot == oldest);
+      end else if (slot_valid[younger] && !requested[younger]) begin
+        assert (request_slot == younger);
+      end else begin
+        assert (request_slot == slot_write);
+      end
+      if (slot_valid[oldest] && !joined[oldest]) begin
+        assert (join_slot == oldest);
+      end else if (slot_valid[younger] && !joined[younger]) begin
+        assert (join_slot == younger);
+      end else begin
+        assert (join_slot == slot_write);
+      end
+      if (!(slot_valid[request_slot] && !requested[request_slot] && slot_reads[request_slot])) begin
+        assert (request_group == '0);
+      end
+      if (!(slot_valid[join_slot] && !joined[join_slot] && slot[join_slot].stream)) begin
+        assert (join_group == '0);
+      end
+
+      // Ring words requested and not yet joined are in flight or queued
+      assert (ring_level <= 3'(ReadQueueDepth) && ring_outstanding <= 3'(ReadQueueDepth));
+      assert (ring_outstanding == ring_level + 3'(ring_rsp_valid_q));
+      assert (ring_outstanding == words_requested - words_joined);
+      assert (u_correlator.u_datapath.u_join.u_ring_fifo.write_index_q
+              == 2'(u_correlator.u_datapath.u_join.u_ring_fifo.read_index_q + 2'(ring_level)));
+      assert (u_correlator.u_item_buffer.write_index_q
+              == 2'(u_correlator.u_item_buffer.read_index_q
+                    + 2'(u_correlator.u_item_buffer.level_q)));
+
+      // The code generator model holds the loads of the visits not yet joined
+      assert (cg_group_q == join_group);
+      assert (cg_loads_q == 2'(loads_open));
+
+      // Every joined visit that is not done is in the delay line, once
+      for (int s = 0; s < VisitSlots; s++) begin
+        assert ((slot_valid[s] && joined[s] && !done[s]) == (ends_in_flight[s] != '0));
+        assert ((ends_in_flight[s] & (ends_in_flight[s] - 1'b1)) == '0);
+      end
+      if (ends_in_flight[0] != '0 && ends_in_flight[1] != '0) begin
+        assert (ends_in_flight[oldest] > ends_in_flight[younger]);
+      end
+
+      // A channel is busy exactly while a live slot holds its visit
+      if (slot_valid == '1 && slot[0].visit && slot[1].visit) begin
+        assert (slot[0].channel != slot[1].channel);
+      end
+      for (int c = 0; c < NumChannels; c++) begin
+        assert (chan_busy[c] == ((slot_valid[0] && slot[0].visit && slot[0].channel == channel_t'(c))
+                                 || (slot_valid[1] && slot[1].visit
+                                     && slot[1].channel == channel_t'(c))));
+      end
+
+      // A commit's visit starts with accumulating clear and the datapath
+      // dumps only in a visit that started accumulating, so a visit end has
+      // at most one dump item
+      for (int s = 0; s < VisitSlots; s++) begin
+        if (slot_valid[s]) begin
+          assert (slot[s].visit || !slot[s].stream);
+          assert (!slot[s].truncated || (slot[s].visit && !slot[s].accumulating));
+          if (done[s] && result[s].dump) begin
+            assert (slot[s].stream && slot[s].accumulating);
+          end
+        end
+      end
+      if (end_running) begin
+        assert (!(end_kinds[KindTruncated] && end_kinds[KindDump]));
+      end
+
+      // The watched block is still with the scheduler, or its last visit is
+      // in a slot, until its completion is seen
+      if (watch_open_q && block_index != watch_block_q) begin
+        assert ((sched_state inside {[StBlock : StIssue]}
+                 && sched_tag.blk.block == watch_block_q)
+                || (slot_valid[0] && slot[0].block_last && slot[0].block == watch_block_q)
+                || (slot_valid[1] && slot[1].block_last && slot[1].block == watch_block_q));
+      end
+    end
+  end
+`endif
 
   // Blocks with a visit, up to three
   logic [1:0] visited_blocks_q;
