@@ -623,16 +623,21 @@ mgb_ingest      ``mgb_ingest`` with the       Both domains run on one clock, bec
                                               sample count can reach.
 mgb_correlator  ``mgb_correlator`` with two   The context, configuration, command and target
                 channels and two commit       RAMs return free data, so the proof holds for
-                entries                       any channel state. Host requests are free and
-                                              hold until taken. Their channel, operation and
-                                              target hold too, and the rest, which the
-                                              correlator reads only when it takes the
-                                              request, is free in every cycle. Blocks come in
-                                              index order, from 0 after a restart marker,
-                                              with indices below 256, and a ready block only
-                                              in its own released slot (the mgb_ingest proof
-                                              shows both). The ring answers one cycle after
-                                              each read. A code generator model gives 64
+                entries                       any channel state. Every free value comes from
+                                              ``mgb_formal_free`` (below). Host requests are
+                                              free and hold until taken. Their channel,
+                                              operation and target hold too, and the rest,
+                                              which the correlator reads only when it takes
+                                              the request, is free in every cycle. Blocks
+                                              come in index order, from 0 after a restart
+                                              marker, with indices below 256, and a ready
+                                              block only in its own released slot (the
+                                              mgb_ingest proof shows both). The ring answers
+                                              one cycle after each read. The datapath's
+                                              visit result is free, except that it holds a
+                                              dump only for a visit that streams and starts
+                                              accumulating, the rule that the datapath
+                                              asserts. A code generator model gives 64
                                               groups per load in load order and stores the
                                               context after the last. A loop-engine model
                                               answers each hardware-loop dump that leaves
@@ -700,6 +705,13 @@ a visit. The correlator's own assertions are left out of the visit and
 progress tasks, because with them the visit check took about 40 % longer
 at 36 cycles. They run in simulation in every test.
 
+The stand-ins take their free values from ``mgb_formal_free``. read_slang
+ignores the ``anyseq`` attribute and reads a variable that has it as a
+constant X, which the optimizer then folds to fixed values, and an
+assumption on such a value can fold away with it. So read_slang reads
+``mgb_formal_free`` as a black box, and ``read_verilog -formal`` gives it
+an ``$anyseq`` body. Each task names both in its script.
+
 Results of ``make formal`` with two jobs on a shared machine of eight
 cores (times are wall clock, and each task's time-out is in its ``.sby``
 file):
@@ -707,30 +719,33 @@ file):
 ==============  ============  ================  =======  ===============================
 Proof           Task          Engine            Depth    Result
 ==============  ============  ================  =======  ===============================
-mgb_cdc_fifo    prove         abc pdr           none     pass in 108 s
-mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 3 s
-mgb_cdc_fifo    cover         smtbmc bitwuzla   80       pass in 114 s, a drop at step
+mgb_cdc_fifo    prove         abc pdr           none     pass in 66 s
+mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 2 s
+mgb_cdc_fifo    cover         smtbmc bitwuzla   80       pass in 44 s, a drop at step
                                                          31, three words read after a
                                                          write reset at 44, a word read
                                                          after a second restart at 65
-mgb_cdc_fifo    start         abc pdr           none     pass in 11 s
-mgb_cdc_fifo    startcover    smtbmc bitwuzla   100      pass in 55 s, the first word
+mgb_cdc_fifo    start         abc pdr           none     pass in 6 s
+mgb_cdc_fifo    startcover    smtbmc bitwuzla   100      pass in 30 s, the first word
                                                          edge with both sides running at
                                                          step 78
-mgb_ingest      reported      smtbmc bitwuzla   21       pass in 206 s: a passed-over
+mgb_ingest      reported      smtbmc bitwuzla   21       pass in 126 s: a passed-over
                                                          block and words after its event
-mgb_ingest      bmc           smtbmc bitwuzla   21       pass in 105 s: slot ownership,
+mgb_ingest      bmc           smtbmc bitwuzla   21       pass in 54 s: slot ownership,
                                                          event order, ready blocks, one
                                                          event per block
-mgb_ingest      cover         smtbmc bitwuzla   21       pass in 31 s, lost block at step
+mgb_ingest      cover         smtbmc bitwuzla   21       pass in 23 s, lost block at step
                                                          14, a released slot written
                                                          again at 16, second ready block
                                                          at 18, a ready block from a
                                                          released slot at 20
-mgb_correlator  visits        smtbmc bitwuzla   44       pass in 667 s
+mgb_correlator  visits        smtbmc bitwuzla   44       pass in 355 s
 mgb_correlator  progress      abc pdr           none     time-out at 300 s, the progress
                                                          bound not proved
-mgb_correlator  cover         smtbmc bitwuzla   44       pass in 144 s, a ring read at
+mgb_correlator  invariants    smtbmc yices      4        pass in 10 s by k-induction,
+                                                         the helper invariants of the
+                                                         progress harness
+mgb_correlator  cover         smtbmc bitwuzla   44       pass in 78 s, a ring read at
                                                          step 21, the second channel's
                                                          visit at 29, a block with both
                                                          channels over at 32, a third
@@ -738,12 +753,10 @@ mgb_correlator  cover         smtbmc bitwuzla   44       pass in 144 s, a ring r
                                                          43
 ==============  ============  ================  =======  ===============================
 
-The whole target took 855 s (``make formal``, two jobs), failing on
+The whole target took 552 s (``make formal``, two jobs), failing on
 ``progress``, against the ten minutes aimed at for CI. The machine ran
-other work at a load of 25 to 34, and a task took up to 2.5 times as long
-in one run as in another: the crossing's ``prove`` took 72 s in an earlier
-run and 183 s in this one, and the correlator's ``visits`` 551 s and
-667 s.
+other work, so a task's time can differ by a factor of two or more from
+one run to the next.
 
 Each bounded depth covers two whole blocks of its configuration. The
 ingest cover takes a lost block at cycle 14, a second ready block at
@@ -762,7 +775,8 @@ ring-read rules across two whole blocks and the hand-over between them.
 
 The progress bound has no finished proof, so ``make formal`` fails on the
 ``progress`` task. Its unbounded proof (abc pdr) times out at 300 s in
-``make formal``. Runs outside ``make formal`` did not finish either: 24
+``make formal``, with the helper invariants below proved alongside. Runs
+outside ``make formal``, before those invariants, did not finish either: 24
 minutes at two channels and at one channel with one commit entry (where
 the rule gives 208 cycles), and seven minutes for the scheduler's bound
 alone at one channel. A bounded check would have to run two blocks of the bound,
@@ -771,35 +785,67 @@ progress task at one channel (abc bmc3) already took more than 5 seconds
 a cycle at cycle 27. The bound rests on its SVA in simulation
 (``tb_top``, below).
 
-k-induction does not close it either, as the harness stands. Run by hand
-with ``smtbmc yices`` in ``mode prove``, the base case passes 16 cycles in
-about 10 s, but the induction step fails at lengths 4 and 16 within
-seconds. Each failure starts from a state that no trace from reset
-reaches, such as a block aged 272 cycles while the scheduler is still
-preloading a visit, or the watched block still open at 283 cycles with the
-scheduler idle and no visit in flight. Nothing in the harness ties the age
-counters to the work left. The helper invariants that would do it need a
-time bound for each wait of the scheduler (the channel's previous visit
-and loop command in ``StWait``, visit-end stores during the context reads,
-a free slot and the code generator load in ``StIssue``), for the lifetime
-of a visit slot and for the length of a visit end, and none of them is
-written yet. A first such bound alone, a visit end shorter than 200
-cycles, timed out under abc pdr at 600 s.
+The harness holds helper invariants that tie the scheduler, the preload,
+the two visit slots, the ring reads, the delay line, the code generator
+model and the visit end to each other. Slots are issued, requested,
+joined, done and freed in order, and the ring words and code generator
+loads in flight match the live visits. A channel is busy exactly while a
+slot holds its visit, and a channel being preloaded has no visit or loop
+command outstanding. A visit end has at most one dump item, and the
+watched block stays with the scheduler or in a slot until its completion
+shows. The ``invariants`` task proves them alone by k-induction of length
+4. With them, k-induction of the bound (``smtbmc yices``, run by hand)
+passes its base case and still fails its step at lengths 4 and 16 within
+seconds. The failures start from states that no trace from reset reaches,
+at length 4 a block aged 284 cycles while the scheduler is still
+preloading a visit, and at length 16 the watched block open at 276 cycles
+while the visit end waits for a code generator store that it does not
+hold. What is missing is a time
+bound for each wait of a block (the channel's previous visit and loop
+command in ``StWait``, visit-end stores during the context reads, a free
+slot and the code generator load in ``StIssue``, the lifetime of a visit
+slot and the length of a visit end), tied to the age counters.
 
-The harness also admits visits that the 80-cycle visit budget does not
-allow for. The specification allows one dump item a visit, truncated dumps
-included, but the datapath stand-in returns a free result. A cover run by
-hand (smtbmc bitwuzla, 110 cycles) reached, at cycle 108, a visit end that
-emits a truncated hardware-loop dump, a loop-init item and then a
-hardware-loop dump, 52 cycles after it started. Its commit-applied event
-then waits out the second 48-cycle hold, so this visit end lasts at least
-100 cycles. Whether such visits carry the harness past the block bound was
-not run. The datapath itself keeps the rule, as far as its source reads:
-it dumps only at a visit's first code-period boundary and only if the
-channel was accumulating before it, and a visit that applies a commit
-starts with accumulating clear. A proof of the bound must first give the
-stand-in that rule (a result with a dump only for a visit that starts
-accumulating) and show it for the datapath separately.
+Two faults of the harness stand in the way of such bounds, and either can
+leave a visit waiting for ever, so the bound may not hold in the harness
+as it stands.
+
+* At two words a block the code generator store of a visit can arrive
+  while the visit end still holds the previous visit's store, because the
+  next visit's two groups can be joined within the six-stage delay line
+  and the four store cycles of the previous one. A cover run by hand
+  (``smtbmc yices``, with ``cg_store_valid_q`` meeting a held store that is
+  not being taken) reached it at cycle 36. The later store overwrites the
+  held one and the earlier visit end takes it. The later visit end then
+  waits for the store of the visit after it, and for ever when that visit
+  is of its own channel, which cannot start while the slot is held. The visit end's assertion that a
+  store is taken before the next one arrives runs only in simulation, and
+  simulation runs only the engine's 64 words. There a visit takes at least
+  64 cycles to join, so the store is always taken first. By the same count a short block of 16 words
+  or more would rule the case out in the proof, which was not run.
+* The item output model holds ready low for at most four cycles at a time
+  but not less often, so it may take only one item every five cycles,
+  while the visit end emits one every four. The loop engine takes an item
+  at least every four cycles (loop engine document, "Issue schedule") and
+  the record writer sustains one record every three (interface document,
+  "Record writer"), so the specified path keeps up. A
+  cover run by hand on the visit end and the item buffer alone, with the
+  harness's item output model and back-to-back visits of three items,
+  pushed an item into the full buffer at cycle 65. In the full harness a
+  dropped hardware-loop dump would leave its channel's interlock set for
+  ever. Whether the full harness reaches this case was not run.
+
+The datapath stand-in keeps the rule of the specification ("Integration
+and dumps") that a visit dumps only if it streams and starts accumulating.
+A commit's visit starts with accumulating clear, so its only dump is the
+truncated one. The datapath asserts the rule, and the 28 tests of
+``tb_corr`` and of ``tb_corr_reduced`` pass with the assertion on
+(``make build-tb_corr run-tb_corr``, and the same for
+``tb_corr_reduced``). Without it the stand-in let a visit end emit a truncated
+hardware-loop dump, a loop-init item and a second hardware-loop dump (a
+cover reached it at cycle 108), a visit that the 80-cycle budget does not
+allow for. The ``invariants`` task proves that with the rule a visit end
+has at most one dump item.
 
 The ingest properties pause after a front-end restart, until the next core
 reset, because block indices then repeat. The event queue folds a restart
@@ -819,12 +865,11 @@ depths above. These are deliberate test bugs, never part of the design.
 =======================================  ==================  ===========  ============================
 Fault (one line, in a copy)              Task                Found at     Property that failed
 =======================================  ==================  ===========  ============================
-``mgb_ingest``: a block is pushed ready  mgb_ingest bmc      step 20      the ready block's own slot,
-without ``fill_good_q``                                                   and its words all written
-                                                                          into it
+``mgb_ingest``: a block is pushed ready  mgb_ingest bmc      step 20      a ready block in its own
+without ``fill_good_q``                                                   released slot
 ``mgb_ingest``: words written without    mgb_ingest          step 20      nothing written once
 ``fill_good_q``                          reported                         reported
-``mgb_ingest_events``: head block        mgb_ingest bmc      step 16      consecutive events
+``mgb_ingest_events``: head block        mgb_ingest bmc      step 15      consecutive events
 advanced by two
 ``mgb_corr_join``: ring address one      mgb_correlator      step 20      read address
 group ahead                              visits
