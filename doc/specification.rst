@@ -596,9 +596,10 @@ Short block
 
 The configuration field ``BlockWords`` gives the words in a block. The
 engine uses 64, and ``mgb_top`` refuses any other value. The proofs of
-sample conservation and of the scheduler use 2 words (16 samples), so that
-a trace of a few dozen cycles holds several whole blocks. A short block
-must be a power of two from 2 to 64 words.
+sample conservation and of the scheduler's visits use 2 words (16
+samples), so that a trace of a few dozen cycles holds several whole
+blocks, and the progress proof uses 16 words. A short block must be a
+power of two from 2 to 64 words.
 
 With ``BlockWords = W``, block ``b`` holds words ``Wb`` to ``Wb+W-1``, and
 word ``w`` of the block is written to ring address ``64 * slot + w``, so
@@ -617,6 +618,15 @@ events and the correlator's ring reads keep every rule of the full block:
 The progress bound of `Per-block progress`_ is kept unchanged. The
 80-cycle visit budget is meant to hold a visit that waits for the loop
 engine's 48 cycles, and that wait does not shrink with the block.
+
+The visit end holds one code generator store at a time. Whenever the
+next visit can already be joined, it takes a visit's store 11 cycles after
+that visit's last group (seven cycles to done and four store cycles). The
+next visit's store comes one cycle after its own last group, at least
+``W`` cycles after the earlier visit's last group. So below 16 words the
+next store can arrive before the earlier one is taken and overwrite it,
+and the later visit end then waits for a store. Blocks of 16 words or more
+keep the hand-off, which the progress proof shows at 16.
 
 What counts samples from the start of a block does not follow the short
 block: the carrier and code NCO steps of a visit, the code generator's 64

@@ -2,7 +2,10 @@
 //
 // The real scheduler, ring reads and visit end run with two channels, two
 // commit entries and two words a block, so both channels can start in one
-// block and a short trace holds whole blocks. The RAMs return free values,
+// block and a short trace holds whole blocks. The progress proof runs at 16
+// words (LONG_BLOCK), because at two the next visit's code generator store
+// can arrive before the visit end has taken the previous one, which a block
+// of 16 words or more rules out. The RAMs return free values,
 // and the datapath is replaced by a delay line with a free outcome.
 // Everything around them is free within its own interface rules: the host,
 // the tagged block stream, the sample ring's read port, a code generator that
@@ -51,6 +54,11 @@ module mgb_correlator_formal
     input logic pick_i
 );
 
+`ifdef LONG_BLOCK
+  localparam int unsigned BlockWords = 16;
+`else
+  localparam int unsigned BlockWords = 2;
+`endif
   localparam mgb_cfg_t Cfg = '{
       NumChannels: Channels,
       NumCommits: Commits,
@@ -60,7 +68,7 @@ module mgb_correlator_formal
       MaxBursts: 1,
       CodeMemWords: 1,
       NumSignals: 1,
-      BlockWords: 2
+      BlockWords: BlockWords
   };
   localparam int unsigned NumChannels = Cfg.NumChannels;
   localparam int unsigned Slots = 2 ** SlotWidth;
@@ -742,6 +750,10 @@ module mgb_correlator_formal
   logic [VisitSlotWidth-1:0] free_index;
   logic [11:0] end_pending;
   logic [11:0] end_kinds;
+  logic store_needed;
+  logic [1:0] store_word;
+  logic store_held;
+  logic store_take;
 
   assign end_running = u_correlator.u_dump.running_q;
   assign seq_slot = u_correlator.u_dump.seq_slot_q;
@@ -749,6 +761,10 @@ module mgb_correlator_formal
   assign free_index = u_correlator.u_dump.free_index_q;
   assign end_pending = u_correlator.u_dump.pending_q;
   assign end_kinds = u_correlator.u_dump.kinds;
+  assign store_needed = u_correlator.u_dump.store_needed_q;
+  assign store_word = u_correlator.u_dump.store_word_q;
+  assign store_held = u_correlator.u_dump.store_held_q;
+  assign store_take = u_correlator.u_dump.store_take;
 
   // The oldest live slot is the one being freed, or else the visit end's
   logic [VisitSlotWidth-1:0] oldest;
@@ -761,13 +777,39 @@ module mgb_correlator_formal
   logic [2:0] ring_outstanding;
   logic [2:0] ring_level;
   logic [VisitSlots-1:0] slot_reads;
-  logic [2:0] words_requested;
-  logic [2:0] words_joined;
+  logic [GroupWidth:0] words_requested;
+  logic [GroupWidth:0] words_joined;
   logic [2:0] loads_open;
   logic [VisitSlots-1:0][EndStages-1:0] ends_in_flight;
 
   assign ring_outstanding = u_correlator.u_datapath.u_join.outstanding_q;
   assign ring_level = u_correlator.u_datapath.u_join.ring_level;
+
+  // Visits whose code generator store has come or is on its way and is not
+  // yet taken, and the cycles until the oldest live visit's store is taken
+  // if its visit end starts as soon as it is done
+  logic [VisitSlots-1:0] store_owed;
+  logic [7:0] store_left;
+
+  always_comb begin
+    for (int s = 0; s < VisitSlots; s++) begin
+      store_owed[s] = slot_valid[s] && slot[s].stream && joined[s]
+          && !(free_pending && free_index == VisitSlotWidth'(s))
+          && !(end_running && seq_slot == VisitSlotWidth'(s) && !store_needed);
+    end
+    store_left = '0;
+    if (end_running && seq_slot == oldest) begin
+      store_left = 8'd3 - 8'(store_word);
+    end else if (done[oldest]) begin
+      store_left = 8'd4;
+    end else begin
+      for (int k = 0; k < EndStages; k++) begin
+        if (ends_in_flight[oldest][k]) begin
+          store_left = 8'(EndStages - k) + 8'd4;
+        end
+      end
+    end
+  end
 
   always_comb begin
     words_requested = '0;
@@ -777,14 +819,14 @@ module mgb_correlator_formal
       slot_reads[s] = slot[s].stream && slot[s].block_ready;
       if (slot_valid[s] && slot_reads[s]) begin
         if (requested[s]) begin
-          words_requested += 3'(Cfg.BlockWords);
+          words_requested += (GroupWidth + 1)'(Cfg.BlockWords);
         end else if (request_slot == VisitSlotWidth'(s)) begin
-          words_requested += 3'(request_group);
+          words_requested += (GroupWidth + 1)'(request_group);
         end
         if (joined[s]) begin
-          words_joined += 3'(Cfg.BlockWords);
+          words_joined += (GroupWidth + 1)'(Cfg.BlockWords);
         end else if (join_slot == VisitSlotWidth'(s)) begin
-          words_joined += 3'(join_group);
+          words_joined += (GroupWidth + 1)'(join_group);
         end
       end
       if (slot_valid[s] && slot[s].stream && !joined[s]) begin
@@ -895,7 +937,7 @@ module mgb_correlator_formal
       // Ring words requested and not yet joined are in flight or queued
       assert (ring_level <= 3'(ReadQueueDepth) && ring_outstanding <= 3'(ReadQueueDepth));
       assert (ring_outstanding == ring_level + 3'(ring_rsp_valid_q));
-      assert (ring_outstanding == words_requested - words_joined);
+      assert ((GroupWidth + 1)'(ring_outstanding) == words_requested - words_joined);
       assert (u_correlator.u_datapath.u_join.u_ring_fifo.write_index_q
               == 2'(u_correlator.u_datapath.u_join.u_ring_fifo.read_index_q + 2'(ring_level)));
       assert (u_correlator.u_item_buffer.write_index_q
@@ -939,6 +981,20 @@ module mgb_correlator_formal
       end
       if (end_running) begin
         assert (!(end_kinds[KindTruncated] && end_kinds[KindDump]));
+      end
+
+      // Each code generator store is taken before the next one arrives,
+      // because the next visit's last group comes after the older visit's
+      // store is taken
+      assert (3'(store_owed[0]) + 3'(store_owed[1]) == 3'(store_held) + 3'(cg_store_valid_q));
+      if (end_running) begin
+        assert (store_owed[seq_slot] == store_needed);
+      end
+      if (slot_valid == '1 && store_owed[oldest] && slot[younger].stream && !joined[younger]) begin
+        assert (store_left <= 8'(BlockWords) - 8'(join_slot == younger ? join_group : '0));
+      end
+      if (cg_store_valid_q) begin
+        assert (!store_held || store_take);
       end
 
       // The watched block is still with the scheduler, or its last visit is
