@@ -696,7 +696,9 @@ single age counter. The SVA follows every block in flight instead.
 
 Both the ingest and the correlator proofs run at the short block of two
 words (16 samples) that the specification describes, so that a few dozen
-cycles hold several whole blocks. In the ingest proof the crossing is
+cycles hold several whole blocks. The correlator's ``progress`` and
+``invariants`` tasks run at 16 words, for the store hand-off described
+below. In the ingest proof the crossing is
 replaced by an ordered one-clock FIFO with free start, full and read
 timing, which is what the crossing's own proof shows. In the correlator
 proof the datapath is replaced by a delay line of the same length with a
@@ -719,33 +721,33 @@ file):
 ==============  ============  ================  =======  ===============================
 Proof           Task          Engine            Depth    Result
 ==============  ============  ================  =======  ===============================
-mgb_cdc_fifo    prove         abc pdr           none     pass in 66 s
-mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 2 s
-mgb_cdc_fifo    cover         smtbmc bitwuzla   80       pass in 44 s, a drop at step
+mgb_cdc_fifo    prove         abc pdr           none     pass in 141 s
+mgb_cdc_fifo    bmc           smtbmc yices      40       pass in 3 s
+mgb_cdc_fifo    cover         smtbmc bitwuzla   80       pass in 124 s, a drop at step
                                                          31, three words read after a
                                                          write reset at 44, a word read
                                                          after a second restart at 65
-mgb_cdc_fifo    start         abc pdr           none     pass in 6 s
-mgb_cdc_fifo    startcover    smtbmc bitwuzla   100      pass in 30 s, the first word
+mgb_cdc_fifo    start         abc pdr           none     pass in 10 s
+mgb_cdc_fifo    startcover    smtbmc bitwuzla   100      pass in 41 s, the first word
                                                          edge with both sides running at
                                                          step 78
-mgb_ingest      reported      smtbmc bitwuzla   21       pass in 126 s: a passed-over
+mgb_ingest      reported      smtbmc bitwuzla   21       pass in 268 s: a passed-over
                                                          block and words after its event
-mgb_ingest      bmc           smtbmc bitwuzla   21       pass in 54 s: slot ownership,
+mgb_ingest      bmc           smtbmc bitwuzla   21       pass in 53 s: slot ownership,
                                                          event order, ready blocks, one
                                                          event per block
-mgb_ingest      cover         smtbmc bitwuzla   21       pass in 23 s, lost block at step
+mgb_ingest      cover         smtbmc bitwuzla   21       pass in 17 s, lost block at step
                                                          14, a released slot written
                                                          again at 16, second ready block
                                                          at 18, a ready block from a
                                                          released slot at 20
-mgb_correlator  visits        smtbmc bitwuzla   44       pass in 355 s
+mgb_correlator  visits        smtbmc bitwuzla   44       pass in 740 s
 mgb_correlator  progress      abc pdr           none     time-out at 300 s, the progress
                                                          bound not proved
-mgb_correlator  invariants    smtbmc yices      4        pass in 10 s by k-induction,
+mgb_correlator  invariants    smtbmc yices      4        pass in 12 s by k-induction,
                                                          the helper invariants of the
-                                                         progress harness
-mgb_correlator  cover         smtbmc bitwuzla   44       pass in 78 s, a ring read at
+                                                         progress harness at 16 words
+mgb_correlator  cover         smtbmc bitwuzla   44       pass in 88 s, a ring read at
                                                          step 21, the second channel's
                                                          visit at 29, a block with both
                                                          channels over at 32, a third
@@ -753,10 +755,11 @@ mgb_correlator  cover         smtbmc bitwuzla   44       pass in 78 s, a ring re
                                                          43
 ==============  ============  ================  =======  ===============================
 
-The whole target took 552 s (``make formal``, two jobs), failing on
+The whole target took 904 s (``make formal``, two jobs), failing on
 ``progress``, against the ten minutes aimed at for CI. The machine ran
-other work, so a task's time can differ by a factor of two or more from
-one run to the next.
+other work at a load of about 15 on its eight cores, so a task's time can
+differ by a factor of two or more from one run to the next. An earlier run
+of the same tasks, with the two-word progress tasks, took 552 s.
 
 Each bounded depth covers two whole blocks of its configuration. The
 ingest cover takes a lost block at cycle 14, a second ready block at
@@ -774,16 +777,16 @@ two blocks with visits, so the 44 cycles of ``visits`` check the visit and
 ring-read rules across two whole blocks and the hand-over between them.
 
 The progress bound has no finished proof, so ``make formal`` fails on the
-``progress`` task. Its unbounded proof (abc pdr) times out at 300 s in
-``make formal``, with the helper invariants below proved alongside. Runs
-outside ``make formal``, before those invariants, did not finish either: 24
-minutes at two channels and at one channel with one commit entry (where
-the rule gives 208 cycles), and seven minutes for the scheduler's bound
-alone at one channel. A bounded check would have to run two blocks of the bound,
-at least 420 cycles even at one channel, and a bounded check of the
-progress task at one channel (abc bmc3) already took more than 5 seconds
-a cycle at cycle 27. The bound rests on its SVA in simulation
-(``tb_top``, below).
+``progress`` task. Its unbounded proof (abc pdr, at 16 words a block and
+with the helper invariants below) times out at 300 s in ``make formal``.
+Runs outside ``make formal``, at two words and before those invariants,
+did not finish either: 24 minutes at two channels and at one channel with
+one commit entry (where the rule gives 208 cycles), and seven minutes for
+the scheduler's bound alone at one channel. A bounded check would have to
+run two blocks of the bound, at least 420 cycles even at one channel, and
+a bounded check of the progress task at one channel (abc bmc3) already
+took more than 5 seconds a cycle at cycle 27. The bound rests on its SVA
+in simulation (``tb_top``, below).
 
 The harness holds helper invariants that tie the scheduler, the preload,
 the two visit slots, the ring reads, the delay line, the code generator
@@ -791,61 +794,66 @@ model and the visit end to each other. Slots are issued, requested,
 joined, done and freed in order, and the ring words and code generator
 loads in flight match the live visits. A channel is busy exactly while a
 slot holds its visit, and a channel being preloaded has no visit or loop
-command outstanding. A visit end has at most one dump item, and the
-watched block stays with the scheduler or in a slot until its completion
-shows. The ``invariants`` task proves them alone by k-induction of length
-4. With them, k-induction of the bound (``smtbmc yices``, run by hand)
-passes its base case and still fails its step at lengths 4 and 16 within
-seconds. The failures start from states that no trace from reset reaches,
-at length 4 a block aged 284 cycles while the scheduler is still
-preloading a visit, and at length 16 the watched block open at 276 cycles
-while the visit end waits for a code generator store that it does not
-hold. What is missing is a time
-bound for each wait of a block (the channel's previous visit and loop
-command in ``StWait``, visit-end stores during the context reads, a free
-slot and the code generator load in ``StIssue``, the lifetime of a visit
-slot and the length of a visit end), tied to the age counters.
+command outstanding. A visit end has at most one dump item, every code
+generator store is taken before the next one arrives, and the watched
+block stays with the scheduler or in a slot until its completion shows.
+The ``invariants`` task proves them alone by k-induction of length 4, at
+the 16 words a block of the progress tasks (below). With them, k-induction
+of the bound (``smtbmc yices``, run by hand at 16 words) passes its base
+case and still fails its step at lengths 4 and 16 within a minute. The
+failures start from states that no trace from reset reaches, at length 4 a
+block aged 284 cycles while the scheduler is still preloading a visit, and
+at length 16 the watched block open at 276 cycles with the loop-engine
+model owing a command to a channel whose interlock is already clear. What
+is missing is a time bound for each wait of a block (the channel's
+previous visit and loop command in ``StWait``, visit-end stores during the
+context reads, a free slot and the code generator load in ``StIssue``, the
+lifetime of a visit slot and the length of a visit end), tied to the age
+counters, and invariants on the loop-engine model and the item buffer.
 
-Two faults of the harness stand in the way of such bounds, and either can
-leave a visit waiting for ever, so the bound may not hold in the harness
-as it stands.
+Two faults of the harness were found on the way. Either can leave a visit
+waiting for ever, and only the first is dealt with.
 
 * At two words a block the code generator store of a visit can arrive
   while the visit end still holds the previous visit's store, because the
   next visit's two groups can be joined within the six-stage delay line
   and the four store cycles of the previous one. A cover run by hand
-  (``smtbmc yices``, with ``cg_store_valid_q`` meeting a held store that is
-  not being taken) reached it at cycle 36. The later store overwrites the
-  held one and the earlier visit end takes it. The later visit end then
-  waits for the store of the visit after it, and for ever when that visit
-  is of its own channel, which cannot start while the slot is held. The visit end's assertion that a
-  store is taken before the next one arrives runs only in simulation, and
-  simulation runs only the engine's 64 words. There a visit takes at least
-  64 cycles to join, so the store is always taken first. By the same count a short block of 16 words
-  or more would rule the case out in the proof, which was not run.
+  (``smtbmc yices``, with ``cg_store_valid_q`` meeting a held store that
+  is not being taken) reached it at cycle 36. The later store overwrites
+  the held one and the earlier visit end takes it. The later visit end
+  then waits for the store of the visit after it, and for ever when that
+  visit is of its own channel, which cannot start while the slot is held.
+  The visit end's assertion that a store is taken before the next one
+  arrives runs only in simulation, and simulation runs only the engine's
+  64 words. The specification ("Short block") gives the count. The
+  ``progress`` and ``invariants`` tasks therefore run at 16 words a block
+  (``LONG_BLOCK``), where the ``invariants`` task proves that every store
+  is taken before the next one arrives. The other correlator tasks stay at
+  two words.
+
 * The item output model holds ready low for at most four cycles at a time
   but not less often, so it may take only one item every five cycles,
   while the visit end emits one every four. The loop engine takes an item
   at least every four cycles (loop engine document, "Issue schedule") and
   the record writer sustains one record every three (interface document,
-  "Record writer"), so the specified path keeps up. A
-  cover run by hand on the visit end and the item buffer alone, with the
-  harness's item output model and back-to-back visits of three items,
-  pushed an item into the full buffer at cycle 65. In the full harness a
-  dropped hardware-loop dump would leave its channel's interlock set for
-  ever. Whether the full harness reaches this case was not run.
+  "Record writer"), so the specified path keeps up. A cover run by hand on
+  the visit end and the item buffer alone, with the harness's item output
+  model and back-to-back visits of three items, pushed an item into the
+  full buffer at cycle 65. In the full harness a dropped hardware-loop
+  dump would leave its channel's interlock set for ever. Whether the full
+  harness reaches this case was not run, and the model is unchanged.
 
 The datapath stand-in keeps the rule of the specification ("Integration
 and dumps") that a visit dumps only if it streams and starts accumulating.
 A commit's visit starts with accumulating clear, so its only dump is the
 truncated one. The datapath asserts the rule, and the 28 tests of
-``tb_corr`` and of ``tb_corr_reduced`` pass with the assertion on
-(``make build-tb_corr run-tb_corr``, and the same for
-``tb_corr_reduced``). Without it the stand-in let a visit end emit a truncated
-hardware-loop dump, a loop-init item and a second hardware-loop dump (a
-cover reached it at cycle 108), a visit that the 80-cycle budget does not
-allow for. The ``invariants`` task proves that with the rule a visit end
-has at most one dump item.
+``tb_corr`` and of ``tb_corr_reduced`` pass with the assertion on (``make
+build-tb_corr run-tb_corr``, and the same for ``tb_corr_reduced``).
+Without it the stand-in let a visit end emit a truncated hardware-loop
+dump, a loop-init item and a second hardware-loop dump (a cover reached it
+at cycle 108), a visit that the 80-cycle budget does not allow for. The
+``invariants`` task proves that with the rule a visit end has at most one
+dump item.
 
 The ingest properties pause after a front-end restart, until the next core
 reset, because block indices then repeat. The event queue folds a restart

@@ -190,7 +190,7 @@ Python 3 with NumPy.
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.4 % (5,726 of 5,763) and 97.6 % (2,041 of 2,092), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
-| Formal proofs | crossing unbounded (66 s), bounded check 2 s, cover 44 s, the writer running by word 0 when the core side was released first (6 s) and its cover 30 s; conservation at 21 cycles (54 s, and 126 s for the `reported` task), cover 23 s; scheduler visits at 44 cycles (355 s), cover 78 s, the progress harness's helper invariants by k-induction (10 s); the per-block progress bound not proved (time-out at 300 s); 552 s in all with two jobs | every task passes | `make formal` |
+| Formal proofs | crossing unbounded (141 s), bounded check 3 s, cover 124 s, the writer running by word 0 when the core side was released first (10 s) and its cover 41 s; conservation at 21 cycles (53 s, and 268 s for the `reported` task), cover 17 s; scheduler visits at 44 cycles (740 s), cover 88 s, the progress harness's helper invariants by k-induction (12 s); the per-block progress bound not proved (time-out at 300 s); 904 s in all with two jobs at a load of about 15 | every task passes | `make formal` |
 | Synthesis, full size, slow corner, before placement | 502,494 cells, 109,193 µm², 20 macros, 74 min and 2.7 GB | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +212 ps (ingest event count), 55 endpoints under 300 ps | 0 or more | `make synth` |
 | Worst setup slack, `fe_clk_i` at 24.414 ns | +15,805 ps | 0 or more | `make synth` |
@@ -362,20 +362,19 @@ in `doc/test_plan.rst`.
   out of the solvers' reach. The helper invariants of the `invariants`
   task are proved, but k-induction (smtbmc yices) of the bound still fails
   its step at lengths 4 and 16, because no invariant yet bounds a block's
-  waits by its age. Two faults of the harness stand in the way first. At
-  the proofs' two words a block, the code generator store of a visit can
-  arrive while the visit end still holds the previous visit's store (a
-  cover run by hand reached it at cycle 36). The held store is
-  overwritten, the earlier visit end takes the later one, and the later
-  visit end waits for the next visit's store, for ever when that visit is
-  of its own channel. At 64 words a visit takes 64 cycles to join and the
-  store is taken first. And the harness's item output may take one item
-  every five cycles while the visit end emits one every four, so the item
-  buffer can fill and drop an item, which the loop engine and record
-  writer as specified rule out (a cover of the visit end and buffer alone
-  reached a push into the full buffer at cycle 65). A dropped
-  hardware-loop dump leaves its channel's interlock set for ever. The
-  bound rests on its SVA in simulation. CI runs
+  waits by its age. Two faults of the two-word harness stood in the way.
+  At two words a block the code generator store of a visit can arrive
+  while the visit end still holds the previous visit's store (a cover run
+  by hand reached it at cycle 36), which overwrites it and leaves the later
+  visit end waiting, for ever when the next visit is of its own channel.
+  The progress proof therefore runs at 16 words, where the `invariants`
+  task proves the store hand-off. The other remains. The harness's item
+  output may take one item every five cycles while the visit end emits
+  one every four, so the item buffer can fill and drop an item, which the
+  loop engine and record writer as specified rule out (a cover of the
+  visit end and buffer alone reached a push into the full buffer at cycle
+  65). A dropped hardware-loop dump leaves its channel's interlock set for
+  ever. The bound rests on its SVA in simulation. CI runs
   `make formal FORMAL_OPEN=skip`, which prints the task as open. The 21
   ingest cycles reach the reuse of a ring slot but not a full event queue,
   which rests on the queue's assertion in simulation.
