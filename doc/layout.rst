@@ -191,20 +191,24 @@ missing or repeated slack line or an unparsed line fails the unit.
 Layout results
 --------------
 
-==============  ======  =====  ======  =====  =====  =====  =====  ===  ========  ========  ======
-Unit            Cells   Util   Area    Setup  Hold   Setup  Hold   DRC  Unrouted  Run time  Result
-                        %      um2     WC ps  WC ps  BC ps  BC ps
-==============  ======  =====  ======  =====  =====  =====  =====  ===  ========  ========  ======
-timebase        7,237   45.0   1,216   +614   +18    +733   +25    0    0         117 min   pass
-codegen_phase   9,994   43.5   1,372   +582   +26    +730   +38    0    0         158 min   pass
-acq_product     8,435   12.6   4,714   +505   +38    +680   +7     0    0         157 min   pass
-==============  ======  =====  ======  =====  =====  =====  =====  ===  ========  ========  ======
+=============  ======  ====  =====  =====  =====  ======  =====  ===  ========  ========  ======
+Unit           Cells   Util  Area   Setup  Hold   Setup   Hold   DRC  Unrouted  Run time  Result
+                       %     um2    WC ps  WC ps  BC ps   BC ps
+=============  ======  ====  =====  =====  =====  ======  =====  ===  ========  ========  ======
+timebase       7,237   45.0  1,216  +614   +18    +733    +25    0    0         117 min   pass
+codegen_phase  9,994   43.5  1,372  +582   +26    +730    +38    0    0         158 min   pass
+acq_product    8,435   12.6  4,714  +505   +38    +680    +7     0    0         157 min   pass
+ingest         18,741  41.6  3,511  +481   +43    +1,080  +8     0    0         113 min   pass
+=============  ======  ====  =====  =====  =====  ======  =====  ===  ========  ========  ======
 
 These figures are from ``make pnr-<unit>`` and ``syn/pnr_summary.py``. The
-run time is the sum of the flow's step times. The three units were laid
-out beside each other, beside ``make synth`` and with the testbench builds
-of the machine at a load average of 20 to 45 on eight cores, so their run
-times are several times those of a machine to themselves.
+run time is the sum of the flow's step times. The timebase, the code NCO
+block and the acquisition product were laid out beside each other, beside
+``make synth`` and with the testbench builds of the machine at a load
+average of 20 to 45 on eight cores, and the ingest beside ``make synth``,
+the correlator datapath block and test runs at a load of 8 to 20, so
+their run times are several times those of a machine to themselves. The
+ingest's worst hold at the fast corner is 8.5 ps.
 
 The acquisition product is laid out with ``HOLD_SLACK_MARGIN`` at 30 ps
 (``syn/config.mk``). Its worst hold paths end at the address and input pins
@@ -229,9 +233,6 @@ an estimate before detailed routing rather than a figure of
 Unit             Cells   Step reached                         Setup, flow
                                                               estimate
 ===============  ======  ===================================  ============
-ingest           18,060  detailed routing, stopped at 60 %    +440 ps
-                         of the first pass with 1,657
-                         violations
 record           27,215  global routing                       +529 ps
 corr_datapath    29,968  global routing                       +404 ps
 host             33,719  clock tree synthesis                 +622 ps
