@@ -199,14 +199,16 @@ timebase       7,237   45.0  1,216  +614   +18    +733    +25    0    0         
 codegen_phase  9,994   43.5  1,372  +582   +26    +730    +38    0    0         158 min   pass
 acq_product    8,435   12.6  4,714  +505   +38    +680    +7     0    0         157 min   pass
 ingest         18,741  41.6  3,511  +481   +43    +1,080  +8     0    0         113 min   pass
+corr_datapath  30,771  44.8  4,747  +323   +55    +657    +27    0    0         127 min   pass
 =============  ======  ====  =====  =====  =====  ======  =====  ===  ========  ========  ======
 
 These figures are from ``make pnr-<unit>`` and ``syn/pnr_summary.py``. The
 run time is the sum of the flow's step times. The timebase, the code NCO
 block and the acquisition product were laid out beside each other, beside
 ``make synth`` and with the testbench builds of the machine at a load
-average of 20 to 45 on eight cores, and the ingest beside ``make synth``,
-the correlator datapath block and test runs at a load of 8 to 20, so
+average of 20 to 45 on eight cores, and the ingest and the correlator
+datapath block beside each other, ``make synth`` and test runs at a load
+of 7 to 20, so
 their run times are several times those of a machine to themselves. The
 ingest's worst hold at the fast corner is 8.5 ps.
 
@@ -234,17 +236,15 @@ Unit             Cells   Step reached                         Setup, flow
                                                               estimate
 ===============  ======  ===================================  ============
 record           27,215  global routing                       +529 ps
-corr_datapath    29,968  global routing                       +404 ps
 host             33,719  clock tree synthesis                 +622 ps
 ===============  ======  ===================================  ============
 
-The three runs in detailed routing used 3.6 to 5.1 GB each. The loop
-engine (47,217 cells) has not been started, and the FFT block
+The record writer and the host were laid out on an earlier design and
+stopped before detailed routing to leave the machine to other runs. The
+loop engine (47,217 cells) has not been started, and the FFT block
 (``acq_fft``, 62,188 cells) needs about 18 GB and must run alone on the
-machine. The ingest and the correlator datapath have changed since those
-runs (the crossing's start after a front-end reset, the word stream to the
-capture and the dithered carrier table), and ``make pnr`` has not been run
-on them since.
+machine. The correlator datapath's detailed routing used up to 10 GB and
+the ingest's 6 GB.
 
 Netlist simulation
 ------------------
