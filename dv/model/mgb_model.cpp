@@ -152,8 +152,11 @@ uint32_t Model::reverse9(uint32_t value) {
   return reversed;
 }
 
+// The block index is XORed with its bits 3:2 before the multiply by 91
 uint32_t Model::carrier_dither(int offset, uint64_t block) {
-  return reverse9(uint32_t(offset) & 511u) ^ reverse9(uint32_t((91u * uint64_t(block)) & 511u));
+  const uint32_t b = uint32_t(block & 511u);
+  const uint32_t turned = b ^ ((b >> 2) & 3u);
+  return reverse9(uint32_t(offset) & 511u) ^ reverse9((91u * turned) & 511u);
 }
 
 // The top five bits of PHI[31:20] plus the dither, modulo 2^12

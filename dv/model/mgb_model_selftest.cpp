@@ -118,7 +118,8 @@ void test_tables() {
         "index at offset 8 of block 0");
 
   // by hand: block 1 s = 0 (D = 436), block 1 s = 1 (D = 180), block 2 (R(182) = 218) s = 0
-  // and s = 3 (D = 384 ^ 218 = 346), block 6 (91 * 6 mod 512 = 34, R(34) = 136) s = 0
+  // and s = 3 (D = 384 ^ 218 = 346), block 6 (6 ^ 1 = 7, 91 * 7 mod 512 = 125, R(125) = 380) s = 0
+  // and s = 1 (D = 256 ^ 380 = 124), block 4 (4 ^ 1 = 5, 91 * 5 = 455, R(455) = 455) s = 0
   check(Model::carrier_index(0, 0, 1) == 3, "index 0 + 436 in block 1");
   check(Model::carrier_index(uint64_t(75) << 20 | 0xfffff, 0, 1) == 3, "index 75 + 436 in block 1");
   check(Model::carrier_index(uint64_t(76) << 20, 0, 1) == 4, "index 76 + 436 in block 1");
@@ -128,8 +129,16 @@ void test_tables() {
   check(Model::carrier_index(0, 0, 2) == 1, "index 0 + 218 in block 2");
   check(Model::carrier_index(uint64_t(3900) << 20, 3, 2) == 1, "index 3900 + 346 in block 2");
   check(Model::carrier_index(uint64_t(3000) << 20, 3, 2) == 26, "index 3000 + 346 in block 2");
-  check(Model::carrier_index(0, 0, 6) == 1 && Model::carrier_dither(0, 6) == 136, "index 0 + 136 in block 6");
+  check(Model::carrier_index(0, 0, 6) == 2 && Model::carrier_dither(0, 6) == 380, "index 0 + 380 in block 6");
+  check(Model::carrier_index(0, 1, 6) == 0 && Model::carrier_dither(1, 6) == 124, "index 0 + 124 in block 6");
+  check(Model::carrier_index(0, 0, 4) == 3 && Model::carrier_dither(0, 4) == 455, "index 0 + 455 in block 4");
+  check(Model::carrier_dither(0, 7) == 136 && Model::carrier_dither(0, 5) == 109, "block terms of blocks 5 and 7");
   check(Model::carrier_dither(5, 513) == Model::carrier_dither(5, 1), "block term of block 513");
+
+  // the block term takes every value once over 512 consecutive blocks
+  std::vector<bool> seen(512, false);
+  for (uint64_t block = 1000; block < 1512; ++block) seen[Model::carrier_dither(0, block)] = true;
+  check(std::count(seen.begin(), seen.end(), true) == 512, "block term not a permutation of the blocks");
 
   // any 2^m consecutive offsets from a multiple of 2^m take 2^m evenly spaced values, in every block
   for (uint64_t block = 0; block < 512; ++block) {
@@ -418,8 +427,9 @@ struct Reference {
       }
       if (!open) continue;
       const uint64_t phi = phi0 + (n - commit_sample) * uint64_t(int64_t(int32_t(carrier_rate)));
-      // D(s, b) = R(s) XOR R(91 b mod 512), spelled out apart from the model's own
-      const uint32_t block_term = uint32_t((91 * (n / 512)) % 512);
+      // D(s, b) = R(s) XOR R(91 (b XOR b[3:2]) mod 512), spelled out apart from the model's own
+      const uint64_t block = n / 512;
+      const uint32_t block_term = uint32_t((91 * (block ^ ((block / 4) % 4))) % 512);
       uint32_t dither = 0;
       for (int j = 0; j < 9; ++j) {
         if ((n % 512) >> j & 1) dither ^= 256u >> j;

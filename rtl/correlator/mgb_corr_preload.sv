@@ -122,15 +122,20 @@ module mgb_corr_preload
     return {low[StepLowWidth] ? high_carry : high, low[StepLowWidth-1:0]};
   endfunction
 
-  // Block term of the carrier dither, the nine bits of 91 b reversed. The
-  // stride is odd, so 512 consecutive blocks take every term once.
+  // Block term of the carrier dither, the nine bits of 91 (b XOR b[3:2])
+  // reversed. Bits 3:2 reorder the four blocks of each millisecond, so the
+  // table's error does not repeat every millisecond for satellites a few
+  // hertz apart. The XOR and the odd stride are both bijective, so 512
+  // consecutive blocks still take every term once.
   localparam logic [BlockOffsetWidth-1:0] DitherStride = BlockOffsetWidth'(91);
 
   function automatic logic [BlockOffsetWidth-1:0] block_dither(
       input logic [BlockOffsetWidth-1:0] block);
+    logic [BlockOffsetWidth-1:0] turned;
     logic [BlockOffsetWidth-1:0] stride;
     logic [BlockOffsetWidth-1:0] result;
-    stride = block * DitherStride;
+    turned = block ^ BlockOffsetWidth'(block[3:2]);
+    stride = turned * DitherStride;
     for (int b = 0; b < BlockOffsetWidth; b++) begin
       result[b] = stride[BlockOffsetWidth-1-b];
     end
