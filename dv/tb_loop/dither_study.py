@@ -53,7 +53,8 @@ def table_index(phase, offset, block, bits, span, blocks):
     fraction = 9 - int(np.log2(span))
     dither = bit_reverse(offset)
     if blocks:
-        dither = dither ^ bit_reverse((91 * block) % BLOCK)
+        turned = (block % BLOCK) ^ ((block >> 2) & 3)
+        dither = dither ^ bit_reverse((91 * turned) % BLOCK)
     return (((phase >> (32 - bits - fraction)) + dither) >> fraction) & ((1 << bits) - 1)
 
 
