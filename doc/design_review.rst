@@ -760,7 +760,9 @@ a 16-entry table indexed by ``PHI[31:28]``, whose index stayed on one
 entry for many integrations at a carrier offset of a few hertz. Each
 version of the section was reviewed by a reviewer who had only the
 requirements and that text, and who worked the cases below with NumPy
-models of the table and floating-point loop and C/N0 simulations.
+models of the table and floating-point loop and C/N0 simulations. D6
+came from loop runs on the reference model rather than from a review of
+the text.
 
 .. list-table::
    :header-rows: 1
@@ -816,3 +818,19 @@ models of the table and floating-point loop and C/N0 simulations.
      - low
      - Quote the full-phase figure.
      - Fixed in the text.
+   * - D6
+     - Eight satellites at 0, +3, -3, +12, -12, 0, +3 and -3 Hz. With
+       the block term ``R(91 b mod 512)`` the table's error, correlated
+       with another satellite's code, is nearly the same in every
+       millisecond near zero offset and falls inside the PLL's band.
+       ``make carrier-study CARRIER=table`` (seed 22, 8 s) read 1.216
+       times theory pooled and 1.392 on channel 0, against 1.097 with
+       ``CARRIER=exact``.
+     - medium
+     - Form the block term from ``c = b XOR ((b >> 2) AND 3)``, which
+       reorders the four blocks of each millisecond from one millisecond
+       to the next and keeps the term a permutation of 512 blocks.
+     - Improved, not closed. The same run reads 1.161 pooled and 1.156
+       on channel 0, and 1.277 on channel 2 (-3 Hz). ``tb_top`` test
+       ``jitter_low_short`` reads 1.093 pooled. The offset runs of
+       ``make loop-model SEED=22`` read 1.079 to 1.160.

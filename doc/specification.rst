@@ -50,7 +50,7 @@ to the phase that depends only on the sample's offset ``s`` in its block
 divided by 512). With ``R(x)`` the nine bits of ``x`` in reverse order
 (bit ``j`` of ``R(x)`` is bit ``8-j`` of ``x``), the dither is
 
-``D(s, b) = R(s) XOR R((91*b) mod 512)``
+``D(s, b) = R(s) XOR R((91*c) mod 512)``, with ``c = b XOR ((b >> 2) AND 3)``
 
 and the index is the top five bits of a 12-bit sum:
 
@@ -58,16 +58,30 @@ and the index is the top five bits of a 12-bit sum:
 
 For example, in block 0 lane 1 of group 0 (``s = 1``) has ``D = 256``, so
 its index is ``PHI[31:27] + 2`` modulo 32, and lane 0 of group 1
-(``s = 8``) has ``D = 32``. In block 1 the second term is ``R(91) = 436``,
-so ``s = 0`` has ``D = 436`` and ``s = 1`` has ``D = 180``. The dither
-spreads evenly over four table steps (1/8 cycle). Any 2^m consecutive
-offsets that start at a multiple of 2^m take 2^m evenly spaced dither
-values, so the phase error of the table averages out within an
+(``s = 8``) has ``D = 32``. Blocks 0 to 3 have ``c = b``. In block 1 the
+second term is ``R(91) = 436``, so ``s = 0`` has ``D = 436`` and ``s = 1``
+has ``D = 180``. In block 6, ``c = 6 XOR 1 = 7`` and
+``91*7 mod 512 = 125``, so the second term is ``R(125) = 380``, ``s = 1``
+has ``D = 124``, and at ``PHI[31:20] = 0`` the index of ``s = 0`` is 2.
+
+The dither spreads evenly over four table steps (1/8 cycle). Any 2^m
+consecutive offsets that start at a multiple of 2^m take 2^m evenly spaced
+dither values, so the phase error of the table averages out within an
 integration, including at a carrier offset of zero. The second term
 changes the pattern from block to block. Without it a carrier whose phase
 advances by a multiple of a quarter cycle per block (``F`` a multiple of
 2^32/2048, every 1 kHz at 2.048 Msps) would meet the same pairs of phase
 and dither in every block, and the table's error would not average out.
+
+The XOR that forms ``c`` reorders the block terms within each run of four
+blocks (a millisecond at 2.048 Msps), differently from one run to the
+next. With ``c = b`` the terms repeat in the same order every four
+blocks, and with satellites a few hertz apart the table's error, as seen
+through another satellite's code, stays nearly the same from one
+millisecond to the next near zero offset. The PLL then takes it for phase
+error inside its band. Both the XOR and the multiply by 91 are
+one-to-one on nine bits, so any 512 consecutive blocks still take every
+block term once.
 
 =====  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
 k      0    1    2    3    4    5    6    7    8    9    10   11   12   13   14   15

@@ -171,7 +171,7 @@ that the testbenches use keeps no study switch. The replicas are:
 | `fine32` | the dithered index into exact entries at `(k - 1.5)/32` cycle |
 | `angle`, `length` | the table's angle at the mean gain, or the exact phase at the table's length |
 | `table16`, `table16_scaled` | the earlier 16-entry table indexed by `PHI[31:28]` without dither, and the same times 16 |
-| `dither_ms`, `dither_xor`, `dither_xor4` | the table with other block terms of the dither: `(91 b mod 512) XOR ((b >> 2) mod 4)`, `91 (b XOR ((b >> 2) mod 4)) mod 512`, and the latter with bits 3:2 of `b` also turned by bits 5:4 |
+| `dither_ms`, `dither_xor`, `dither_xor4` | the table with these block terms of the dither: `(91 b mod 512) XOR ((b >> 2) mod 4)`, `91 (b XOR ((b >> 2) mod 4)) mod 512` (the specified term, so the same as `table`), and the latter with bits 3:2 of `b` also turned by bits 5:4 |
 
 The gain matters beyond the signal-to-noise ratio. At 30 dB-Hz with 2 ms
 integrations the PLL lock detector works near its truncations at the
