@@ -292,29 +292,24 @@ flag clear (``unlocked_after_switch``), the last of them
 =============================================  =================  ==================
 Figure                                         Second-order PLL   Third-order PLL
 =============================================  =================  ==================
-Lasting PLL lock from the start                21 to 475 ms       19 to 1,209 ms
-Last clear lock flag after the switch          1 to 100 ms        1 to 222 ms in 57
-                                                                  runs, 266, 270 and
-                                                                  872 ms in three
-Flag set in every measurement from 250 ms on   every run          57 runs
-Bit sync after the switch                      173 to 461 ms      194 to 491 ms
+Lasting PLL lock from the start                21 to 488 ms       19 to 1,268 ms
+Last clear lock flag after the switch          1 to 48 ms         1 to 236 ms
+Flag set in every measurement from 250 ms on   every run          every run
+Bit sync after the switch                      149 to 422 ms      183 to 507 ms
 =============================================  =================  ==================
 
 The loop-init of the switch clears the lock flag, so the flag is clear in
-the first updates after it. In two third-order runs it is clear in 79 and
-117 measurements up to 266 and 270 ms after the switch (seed 1 from
--125 Hz and seed 3 from -250 Hz, both with no code error). In a third
-(seed 3, +125 Hz and -0.5 chip) it drops again 872 ms after the switch.
-Seed 22 alone passes all 30 of its runs.
+the first updates after it. One third-order run (seed 22, +250 Hz and
+-0.5 chip) reaches bit sync 507 ms after the switch, and the sweep fails
+it because it checks bit sync within 500 ms. Every other run passes.
 
 So with data bits at 40 dB-Hz, a channel started within half a bin of the
 carrier and half a chip of the code on the example's pull-in profile
 reaches PLL lock within 1 s with the second-order PLL and within 2.5 s
 with the third-order one. After a switch to the tracking profile its lock
 flag is set again within 250 ms. These bounds are not derived beyond the
-runs above. Every run meets the lock bounds. After the switch every
-second-order run meets the 250 ms, while two third-order runs miss it and
-a third loses the flag later, so the sweep fails those three.
+runs above. Every run meets the lock bounds and the 250 ms after the
+switch.
 
 Bit sync after the switch has no bound in time, because it depends on the
 data. The loop-init of the commit clears the histogram, and sync comes

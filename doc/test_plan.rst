@@ -647,22 +647,23 @@ statistical error of each:
 =========================  ==============  =====================
 Run                        PLL             DLL
 =========================  ==============  =====================
-``jitter``                 1.104 (1.6 %)   1.194 (3.6 %)
-``jitter_offset_0``        1.067 (1.5 %)   0.879 (4.9 %), printed
-``_p3``                    1.135 (1.5 %)   1.671 (10.4 %), printed
-``_m3``                    1.144 (1.5 %)   1.091 (4.8 %), printed
-``_p12``                   1.147 (1.6 %)   1.930 (9.1 %), printed
-``_m12``                   1.091 (1.5 %)   2.248 (10.6 %), printed
-``_p8000.3``               1.107 (1.4 %)   1.144 (3.9 %), printed
-``_m8000.3``               1.106 (1.5 %)   1.039 (3.7 %), printed
+``jitter``                 1.117 (1.6 %)   1.193 (3.7 %)
+``jitter_offset_0``        1.080 (1.6 %)   0.957 (4.3 %), printed
+``_p3``                    1.130 (1.5 %)   1.713 (15.2 %), printed
+``_m3``                    1.152 (1.5 %)   1.118 (5.2 %), printed
+``_p12``                   1.160 (1.6 %)   1.774 (11.4 %), printed
+``_m12``                   1.079 (1.5 %)   2.251 (10.8 %), printed
+``_p8000.3``               1.098 (1.5 %)   1.137 (4.5 %), printed
+``_m8000.3``               1.082 (1.5 %)   1.001 (3.9 %), printed
 =========================  ==============  =====================
 
 With the block term taken out of the dither, the PLL at +8000.3 and
 -8000.3 Hz reads 1.320 and 1.776, so these two runs fail without it. On
-seeds 1, 2 and 3 the DLL of ``jitter`` reads 1.200, 1.105 and 1.222, the
-last over its bound. ``mgb_loop_sweep jitter SEED 0,3,-3,12,-12,0,3,-3 300
-1200``, the run of ``jitter_low_short``, reads 1.162, 1.202, 1.175 and
-1.062 on seeds 22, 1, 2 and 3, so seed 1 is over the bound of 1.2.
+seed 1 the DLL of ``jitter`` reads 1.189. Seeds 2 and 3 read 1.105 and
+1.222 with the previous block term of the dither, the last over its
+bound. ``mgb_loop_sweep jitter SEED 0,3,-3,12,-12,0,3,-3 300 1200``, the
+run of ``jitter_low_short``, reads 1.093, 1.141, 1.068 and 1.043 on seeds
+22, 1, 2 and 3.
 The figures of ``make jitter`` on the RTL are in the README's results.
 
 Top-level acquisition tests

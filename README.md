@@ -176,14 +176,14 @@ Python 3 with NumPy.
 | The same with software loops, 60 % ready | 22.56 µs | within 50 µs | `make test` (tb_top `record_latency`) |
 | The same while snapshot dumps run back to back | 24.08 µs | within 50 µs | `make test` (tb_top `acq_dump_load`) |
 | The same with AXI ready at 10 % and snapshot dumps running | 28.50 µs in the block where all 64 channels dump and latch, 29.43 µs worst of 6 epochs | within 50 µs | `make test` (tb_top `acq_dump_slow_axi`) |
-| PLL phase jitter, 15 Hz loop, 45 dB-Hz | ratio 1.104 to theory (statistical error 1.6 %) | within 20 % | `make loop-model SEED=22` (the jitter run on the reference model, which every RTL test matches bit for bit); `make jitter` on the RTL gives 1.104 and a DLL of 1.196 |
-| DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | ratio 1.194 (statistical error 3.6 %); 1.200, 1.105 and 1.222 on seeds 1, 2 and 3 | within 20 % | `make loop-model`, as above |
-| PLL phase jitter at carrier offsets of 0, +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, 45 dB-Hz | ratios 1.067, 1.135, 1.144, 1.147, 1.091, 1.107 and 1.106 (statistical error 1.4 to 1.6 % each) | within 20 % at every offset | `make loop-model SEED=22`; `make jitter` on the RTL gives 1.067, 1.134, 1.143, 1.146, 1.090, 1.106 and 1.104 |
-| PLL and DLL jitter, short run on the current engine | ratio 1.068 (statistical error 9.0 %) and 0.991 (21.6 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
-| PLL jitter at carrier offsets of 0, ±3 and ±12 Hz, short run, pooled over eight channels | ratio 1.161 (statistical error 3.7 %) over 8,000 updates | within 20 % | `make test` (tb_top `jitter_low_short`) |
-| Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 282 and 333 ms (second order) and 539 and 1,102 ms (third order); after the switch to tracking the last measurement without the lock flag 11 to 65 ms after the switch, and the flag on every measurement from 250 ms on | lock within 1,000 ms and 2,500 ms, lock flag on every measurement from 250 ms after the switch (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
-| The same over the full grid of starts, with the lock flag and bit sync after the switch to tracking | every case within its bound: PLL lock in 28 to 389 ms (second order) and 23 to 758 ms (third order), the last measurement without the lock flag 54 ms (second order) and 72 ms (third order) after the switch, bit sync 194 to 491 ms after it, over 30 runs of seed 22 | lock within 1,000 ms and 2,500 ms, lock again within 250 ms, bit sync at the eighth data-bit change counted in lock, with no time bound (loop engine document) | `make loop-model SEED=22` |
-| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 58 of 60 cases within the bound; 4 ms with dynamic Doppler at 30 dB-Hz reads -2.69 dB against its bound of 2.30 dB, and 20 ms with dynamic Doppler at 35 dB-Hz closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
+| PLL phase jitter, 15 Hz loop, 45 dB-Hz | ratio 1.117 to theory (statistical error 1.6 %) | within 20 % | `make loop-model SEED=22` (the jitter run on the reference model, which every RTL test matches bit for bit); `make jitter` on the RTL gave 1.104 and a DLL of 1.196 with the previous block term of the dither (not rerun) |
+| DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | ratio 1.193 (statistical error 3.7 %), and 1.189 on seed 1; seeds 2 and 3 read 1.105 and 1.222 with the previous block term (not rerun) | within 20 % | `make loop-model`, as above |
+| PLL phase jitter at carrier offsets of 0, +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, 45 dB-Hz | ratios 1.080, 1.130, 1.152, 1.160, 1.079, 1.098 and 1.082 (statistical error 1.5 to 1.6 % each) | within 20 % at every offset | `make loop-model SEED=22`; `make jitter` on the RTL gave 1.067, 1.134, 1.143, 1.146, 1.090, 1.106 and 1.104 with the previous block term (not rerun) |
+| PLL and DLL jitter, short run on the current engine | ratio 1.002 (statistical error 10.0 %) and 0.821 (23.4 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
+| PLL jitter at carrier offsets of 0, ±3 and ±12 Hz, short run, pooled over eight channels | ratio 1.093 (statistical error 3.3 %) over 8,000 updates | within 20 % | `make test` (tb_top `jitter_low_short`) |
+| Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 284 and 297 ms (second order) and 991 and 307 ms (third order); after the switch to tracking the last measurement without the lock flag 0.8 to 68.8 ms after the switch, and the flag on every measurement from 250 ms on | lock within 1,000 ms and 2,500 ms, lock flag on every measurement from 250 ms after the switch (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
+| The same over the full grid of starts, with the lock flag and bit sync after the switch to tracking | 29 of 30 runs of seed 22 within their bounds: PLL lock in 32 to 349 ms (second order) and 23 to 1,072 ms (third order), the last measurement without the lock flag 15 ms (second order) and 177 ms (third order) after the switch, bit sync 149 to 507 ms after it; the third-order run from +250 Hz and -0.5 chip reaches bit sync 507 ms after the switch, past the sweep's 500 ms | lock within 1,000 ms and 2,500 ms, lock again within 250 ms, bit sync at the eighth data-bit change counted in lock, with no time bound (loop engine document) | `make loop-model SEED=22` |
+| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 58 of 60 cases within the bound; 1 ms with static Doppler at 30 dB-Hz reads -2.43 dB against its bound of 2.28 dB, and 20 ms with dynamic Doppler at 35 dB-Hz closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt, on the ranking stage that was later removed (not rerun, see the known issues) | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model, on the ranking stage that was later removed (not rerun); the modeled rate with cell values is 96.65 % (standard error 0.28 %) | at least 95 | `make acq` (`acq_detect`), `make acq-peaks` |
 | Modeled detection at 40 dB-Hz, cell values | 96.65 % (standard error 0.28 %) on 4,000 held-out trials (seeds 201 to 204) | at least 98 % | `make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000` (acquisition document) |
@@ -269,7 +269,7 @@ in `doc/test_plan.rst`.
   `cn0_window = 5` with `cn0_extend`).
 - `cn0_short` fails, kept in the suite and listed in
   `dv/tb_top/known_failures.txt`: channel 3 (45 dB-Hz, 4 ms) reads a mean
-  C/N0 error of -1.80 dB over 4 windows against its bound of 1.49 dB.
+  C/N0 error of -1.77 dB over 4 windows against its bound of 1.49 dB.
   Channel 0 (30 dB-Hz, 2 ms, dynamic Doppler) closes no C/N0 window of the
   one the test asks for, where the carrier table's loss of 0.39 dB is the
   likely cause, as in the 30 dB-Hz cases of `make loop-model` below. The
@@ -290,48 +290,60 @@ in `doc/test_plan.rst`.
   profile needs a change before it says anything of the engine. The other
   sweep tests and `make pull-in-sweep` were not run at the top level; the
   full grids come from `make loop-model`, where on seed 22 58 of 60 C/N0
-  cases meet the bound and every pull-in case passes. Of the two, 20 ms
-  with dynamic Doppler at 35 dB-Hz is the same ramp case, and it passes on
-  seeds 1, 2 and 3. The other, 4 ms with dynamic Doppler at 30 dB-Hz,
-  reads -2.69 dB against its bound of 2.30 dB because one of its ten
-  windows reads zero. It fails on seeds 22 and 3 (-2.92 dB against
-  2.32 dB on seed 3) and passes on seeds 1 and 2. On seed 2 the 1 ms case
-  with dynamic Doppler at 30 dB-Hz fails the same way, -2.91 dB against
-  2.28 dB with one of its twelve windows at zero.
+  cases meet the bound and 59 of 60 pull-in cases pass (see the pull-in
+  item below). Of the two C/N0 cases, 20 ms with dynamic Doppler at
+  35 dB-Hz is the same ramp case. The other, 1 ms with static Doppler at
+  30 dB-Hz, reads -2.43 dB against its bound of 2.28 dB because one of its
+  twelve windows falls outside. On seed 1 every case passes except 5 ms
+  with dynamic Doppler at 30 dB-Hz, which reads -6.02 dB against 2.91 dB
+  with one of its seven windows outside. The 30 dB-Hz cases that fail
+  change from one block term of the dither to another. With the previous
+  term, seed 22 failed 4 ms with dynamic Doppler at 30 dB-Hz instead
+  (-2.69 dB against 2.30 dB), and so did seed 3 (-2.92 dB against
+  2.32 dB), while seed 2 failed 1 ms with dynamic Doppler at 30 dB-Hz
+  (-2.91 dB against 2.28 dB). Seeds 2 and 3 have not been rerun on the
+  present term.
 - The status check of the hardware-loop tests takes the mean of a
   channel's last four C/N0 windows against the front-end model's C/N0 of
   the prompt, within the loop-engine document's bias plus three spreads
   over the square root of four. For window lengths that the document's
   table does not list, the spread is scaled by the square root of the
   length ratio, which the document does not state.
-- Jitter with the dithered carrier table. Every full-length RTL run of
-  `make jitter` passes: PLL 1.104 at the test's Dopplers and 1.067, 1.134,
-  1.143, 1.146, 1.090, 1.106 and 1.104 at 0, +3, -3, +12, -12, +8,000.3
-  and -8,000.3 Hz, DLL 1.196, each within the requirement and within 0.002
-  of the model's figures in the results. On the model the DLL reads 1.194
-  times theory on seed 22
-  and 1.222 on seed 3, against the bound of 1.2. The offset runs print the
-  DLL but do not check it. With all eight
-  satellites at one carrier offset it reads 1.67, 1.09, 1.93 and 2.25 at
-  +3, -3, +12 and -12 Hz (statistical errors of 5 to 11 %).
-- Pull-in after the switch to tracking: `make loop-model` on seeds 22, 1,
-  2 and 3 fails 3 of its 60 third-order runs (loop engine document,
-  pull-in section). In two the lock flag is last clear 266 and 270 ms
-  after the switch, past the 250 ms of the loop engine document, and in
-  one a channel loses lock 872 ms after it. Every second-order run passes.
-  Seed 22 alone, the figures in the results, passes every run, and
-  `pull_in_sweep_short` passes on the RTL.
+- Jitter with the dithered carrier table. `make jitter` on the RTL has
+  not been rerun since the block term of the dither changed. With the
+  previous term every full-length run passed: PLL 1.104 at the test's
+  Dopplers and 1.067, 1.134, 1.143, 1.146, 1.090, 1.106 and 1.104 at 0,
+  +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, DLL 1.196. On the model the
+  DLL reads 1.193 times theory on seed 22 and 1.189 on seed 1, and read
+  1.222 on seed 3 with the previous term, against the bound of 1.2. The
+  offset runs print the DLL but do not check it. With all eight
+  satellites at one carrier offset it reads 1.71, 1.12, 1.77 and 2.25 at
+  +3, -3, +12 and -12 Hz on seed 22 (statistical errors of 5 to 15 %).
+- Pull-in after the switch to tracking: the pull-in sweep of `make
+  loop-model` on seeds 22, 1, 2 and 3 fails 1 of its 60 third-order runs
+  (loop engine document, pull-in section). On seed 22 from +250 Hz and
+  -0.5 chip bit sync comes 507 ms after the switch, past the sweep's
+  500 ms, although the loop engine document gives bit sync no bound in
+  time and expects it later than 500 ms in 2 to 3 % of switches. Every
+  run sets the lock flag again within 250 ms, and every second-order run
+  passes. `pull_in_sweep_short` passes on the RTL.
 - Satellites a few hertz apart in carrier offset disturb each other's PLL
-  with the present table: on the model, eight satellites at 0, ±3 and
-  ±12 Hz together read 1.216 pooled and 1.39 on one 0 Hz channel. No test
-  covers it and the cause is not known.
+  through the table. The table's error, correlated with another
+  satellite's code, changes little from one millisecond to the next near
+  zero offset. The block term of the dither now reorders the blocks of
+  each millisecond, which reduces the effect without removing it. On the
+  model, eight satellites at 0, +3, -3, +12, -12, 0, +3 and -3 Hz read
+  1.161 pooled (statistical error 1.5 %), 1.156 on channel 0 and 1.277 on
+  channel 2 (-3 Hz), against 1.216, 1.392 and 1.256 with the previous
+  term and 1.097 pooled with an exact replica (`make carrier-study
+  CARRIER=table` and `CARRIER=exact`, `STUDY_RUN="jitter 22
+  0,3,-3,12,-12,0,3,-3 2000 8000"`). Only the short form
+  `jitter_low_short` covers it.
 - `jitter_low_short`, the short form in `make test`, checks the PLL
-  figure pooled over its eight channels: 1.161 (statistical error 3.7 %).
-  Its channels at 0 Hz read 1.360 and 1.319 and one at -3 Hz 1.313, which
-  the test does not check one by one, while the full-length run at 0 Hz on
-  the model reads 1.067 over eight channels. The same short run on the
-  model reads 1.162, 1.202, 1.175 and 1.062 on seeds 22, 1, 2 and 3, so the
-  short form sits near its bound.
+  figure pooled over its eight channels: 1.093 (statistical error 3.3 %).
+  Its channels read 0.882 to 1.219 (1.219 on channel 5 at 0 Hz), which
+  the test does not check one by one. The same short run on the model
+  reads 1.093, 1.141, 1.068 and 1.043 on seeds 22, 1, 2 and 3.
 - `acq_capture_too_fast` runs `fe_clk_i` at twice `clk_i`, outside the
   clock range of the interface ("Clocks and resets"), for its first case,
   a steady stream of words four core cycles apart. Inside the range words
