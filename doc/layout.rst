@@ -76,54 +76,52 @@ adds.
 ==========================================  ==========================  ===============
 Figure                                      Result                      Measured by
 ==========================================  ==========================  ===============
-Cells, area, macros                         505,625, 109,443 um2, 20    ``make synth``
-Worst setup slack, ``clk_i``                +169 ps (ingest events)     ``make synth``
-Worst setup slack, ``fe_clk_i``             +15,740 ps                  ``make synth``
+Cells, area, macros                         505,091, 109,506 um2, 20    ``make synth``
+Worst setup slack, ``clk_i``                +158 ps (ingest events)     ``make synth``
+Worst setup slack, ``fe_clk_i``             +15,307 ps                  ``make synth``
 Worst slack, crossing bound                 +1,797 ps                   ``make synth``
-Endpoints under 300 ps                      38                          ``make synth``
-Wall time, peak memory                      61 min, 2.8 GB              ``make synth``
+Endpoints under 300 ps                      21                          ``make synth``
+Wall time, peak memory                      48 min, 2.7 GB              ``make synth``
 ==========================================  ==========================  ===============
 
 The run shared the machine with two unit layouts and the testbench runs,
-at a load average of 12 to 20 on eight cores. Yosys took 58 of the 61
-minutes and used at most 2.8 GB. The worst slack of each unit, and its
+at a load average of about 11 on eight cores. Yosys took 46 of the 48
+minutes and used at most 2.7 GB. The worst slack of each unit, and its
 endpoints under 300 ps, are:
 
 ================  ==========  =====  ================================================
 Unit              Worst       Tight  Worst path
 ================  ==========  =====  ================================================
-``u_ingest``      +169 ps     34     ``push_block_q[1]`` to ``u_events.head_next_q[54]``
-``u_acq``         +274 ps     2      inverse FFT pair 3 twiddle ``cos_q[8]`` to
-                                     ``ic_q[31]``
-``u_loop``        +296 ps     1      ``u_datapath.u_mac.result_o[0]`` to
-                                     ``u_lock.power_change_q[31]``
-``u_codegen``     +297 ps     1      ``u_phase.s0_frac_q[0]`` to
+``u_ingest``      +158 ps     18     ``push_block_q[0]`` to ``u_events.head_next_q[54]``
+``u_loop``        +289 ps     2      ``u_datapath.mac_a[1]`` to
+                                     ``u_mac.s1_low_q[37]``
+``u_acq``         +297 ps     1      ``u_replica.multiple_acc_q[1]`` to
+                                     ``multiple_acc_q[36]``
+``u_codegen``     +319 ps     0      ``u_phase.s0_frac_q[2]`` to
                                      ``s1_latch_frac_q[31]``
-``u_correlator``  +335 ps     0      ``u_datapath.s1_slot_q`` to the carrier NCO's
+``u_correlator``  +327 ps     0      ``u_datapath.s1_slot_q`` to the carrier NCO's
                                      stage 2 registers
-``u_timebase``    +414 ps     0
-``u_record``      +535 ps     0
-``u_host``        +658 ps     0
-ports             +1,174 ps   0
+``u_timebase``    +391 ps     0
+``u_record``      +551 ps     0
+``u_host``        +731 ps     0
+ports             +1,226 ps   0
 ================  ==========  =====  ================================================
 
-The 38 endpoints under 300 ps are:
+The 21 endpoints under 300 ps are:
 
-* ingest: the event queue's ``u_events.head_next_q[51..54]`` from
-  ``push_block_q[1]`` (+169 to +236 ps), and 30 bits of the abandoned-block
-  count ``u_events.abandoned_q``, each from ``abandoned_q[0]`` (+218 to
-  +271 ps),
-* acquisition: the inverse FFT's pair 3 twiddle ``ic_q[31]`` (+274 ps) and
-  ``u_replica.frac_sum_q[31]`` (+298 ps),
-* loop engine: ``u_lock.power_change_q[31]`` from the MAC (+296 ps),
-* code generator: the code NCO's ``s1_latch_frac_q[31]`` (+297 ps).
+* ingest: the event queue's ``u_events.head_next_q[49, 51..54]`` from
+  ``push_block_q[0]`` (+158 to +298 ps), and 13 bits of the abandoned-block
+  count ``u_events.abandoned_q``, each from ``abandoned_q[0]`` (+259 to
+  +298 ps),
+* loop engine: the MAC's ``s1_low_q[37]`` from its operand register
+  (+289 ps) and ``u_lock.power_change_q[31]`` (+298 ps),
+* acquisition: ``u_replica.multiple_acc_q[36]`` (+297 ps).
 
 Synthesis maps the design again on every run, so these figures move by
-some tens of picoseconds from run to run. The previous run, on the design
-before the start of the sample count at the 32nd ``fe_clk_i`` edge, the
-crossed-word stream to the capture and the dithered carrier table, had
-502,494 cells and 55 endpoints under 300 ps, the worst +212 ps on the same
-abandoned-block count.
+some tens of picoseconds from run to run. A run earlier the same day, on
+the design before the reordered block term of the carrier dither (the
+only logic change since), had 505,625 cells and 38 endpoints under
+300 ps, the worst +169 ps on the same event-queue path.
 
 The acquisition product (``mgb_acq_product``) used to feed its 16 x 16
 multiplies straight from the code-spectrum RAM output. The RAM output is

@@ -192,9 +192,9 @@ Python 3 with NumPy.
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
 | Coverage of `rtl/`, lines and branches | 99.4 % (5,726 of 5,763) and 97.6 % (2,041 of 2,092), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
 | Formal proofs | crossing unbounded (141 s), bounded check 3 s, cover 124 s, the writer running by word 0 when the core side was released first (10 s) and its cover 41 s; conservation at 21 cycles (53 s, and 268 s for the `reported` task), cover 17 s; scheduler visits at 44 cycles (740 s), cover 88 s, the progress harness's helper invariants by k-induction (12 s); the per-block progress bound not proved (time-out at 300 s); 904 s in all with two jobs at a load of about 15 | every task passes | `make formal` |
-| Synthesis, full size, slow corner, before placement | 505,625 cells, 109,443 µm², 20 macros, 61 min and 2.8 GB | | `make synth` |
-| Worst setup slack, `clk_i` at 2.083 ns | +169 ps (ingest event queue), 38 endpoints under 300 ps | 0 or more | `make synth` |
-| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,740 ps | 0 or more | `make synth` |
+| Synthesis, full size, slow corner, before placement | 505,091 cells, 109,506 µm², 20 macros, 48 min and 2.7 GB | | `make synth` |
+| Worst setup slack, `clk_i` at 2.083 ns | +158 ps (ingest event queue), 21 endpoints under 300 ps | 0 or more | `make synth` |
+| Worst setup slack, `fe_clk_i` at 24.414 ns | +15,307 ps | 0 or more | `make synth` |
 
 `doc/layout.rst` lists every synthesis endpoint under 300 ps. The
 acquisition figures of `make acq` come from a run on the ranking stage
@@ -439,12 +439,12 @@ in `doc/test_plan.rst`.
   they are laid out as blocks at full size (`doc/layout.rst`). The
   reduced correlator configuration elaborates, synthesizes and passes the
   `tb_corr` suite (`make test`, `tb_corr_reduced`).
-- Synthesis slack before placement is thin in the ingest: 38 endpoints
-  under 300 ps, 34 of them in the ingest's event queue (its next head
-  entry from the pushed block, +169 ps, and the abandoned-block count,
-  +218 to +271 ps), then the inverse FFT's twiddle, the loop engine's
-  lock power, the code NCO and the acquisition replica (+274 to
-  +298 ps).
+- Synthesis slack before placement is thin in the ingest: 21 endpoints
+  under 300 ps, 18 of them in the ingest's event queue (its next head
+  entry from the pushed block, +158 ps, and the abandoned-block count,
+  +259 to +298 ps), then the loop engine's MAC and lock power and the
+  acquisition replica (+289 to +298 ps). The ingest's layout passes with
+  +481 ps of setup slack at the slow corner.
 - `make netlist-sim` is a directed reset and register test in Icarus on
   the netlist of `make synth`. It passes, with every control output known
   after reset. The top-level netlist test
