@@ -429,10 +429,11 @@ in `doc/test_plan.rst`.
   acquisition product passes with +7 ps of hold at the fast corner, after
   a first run missed hold by 9.7 ps on its spectrum RAM inputs and the
   flow's hold repair was given a 30 ps margin, and the ingest with +8 ps
-  (`doc/layout.rst`). The record writer and host were laid out on an
-  earlier design and stopped before detailed routing (flow estimates of
-  +529 and +622 ps setup slack) to leave memory and cores for other runs,
-  and have not been run since. The loop engine was not started and the
+  (`doc/layout.rst`). The host's layout on the present design was killed
+  by the machine's memory limit in its first detailed-routing pass, at
+  20 % with no violation and 13.9 GB, beside three other flow runs; with
+  its 6,451 ports at 15 % utilization its router needs more memory than
+  the shared machine had left. The loop engine was not started and the
   FFT block (about 62,000 cells, 18 GB) was not run, because it must run
   alone. The code generator, correlator and acquisition engine are over
   60,000 cells and a smaller `mgb_cfg_t` does not shrink them enough, so
