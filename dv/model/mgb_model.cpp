@@ -134,13 +134,14 @@ void Model::reset() {
   options_[kOptLoopStaleEvent] = 1;
   options_[kOptChannels] = kChannels;
   options_[kOptCommitEntries] = kCommitEntries;
+  options_[kOptRestartLoopCommandEvent] = 1;
   loop_.reset();
   loop_returns_.clear();
   warnings_.clear();
 }
 
 void Model::set_option(int option, int value) {
-  if (option >= 0 && option < 8) options_[option] = value;
+  if (option >= 0 && option < kNumOptions) options_[option] = value;
 }
 
 int Model::sin_table(int k) { return kSinTable[k & 31]; }
@@ -796,11 +797,24 @@ void Model::restart(bool epoch_off) {
       if (report) emit_event(kEvCommitCancelled, c, 2, chans_[c].generation, 0, 0, -1);
     }
   }
+  // The pending slot holds a host command or a loop-engine command. The
+  // documents say the restart clears the slot, but they list only the host
+  // command among the cancels it reports, so the report of a loop command is
+  // an option.
   for (int c = 0; c < kChannels; ++c) {
-    if (chans_[c].has_command) {
-      chans_[c].has_command = false;
-      if (report) emit_event(kEvCommandCancelled, c, 2, chans_[c].generation, 0, 0, -1);
-    }
+    Channel &ch = chans_[c];
+    const bool reported = ch.has_command || (ch.has_loop_command && options_[kOptRestartLoopCommandEvent]);
+    if (report && reported) emit_event(kEvCommandCancelled, c, 2, ch.generation, 0, 0, -1);
+    ch.has_command = false;
+    ch.has_loop_command = false;
+  }
+
+  // pending loop-mode changes, the generation and the mode kept
+  for (int c = 0; c < kChannels; ++c) {
+    Channel &ch = chans_[c];
+    if (!ch.mode_pending) continue;
+    ch.mode_pending = false;
+    if (report) emit_event(kEvLoopMode, c, 2, ch.generation, 0, ch.mode_hw ? 1 : 0, -1);
   }
   epoch_enabled_ = false;
   if (report) {
@@ -831,7 +845,7 @@ ChannelView Model::view(int channel) const {
   v.int_count = ch.int_count;
   v.period_index = ch.period_index;
   v.commit_pending = commit_pending_[channel & 63];
-  v.command_pending = ch.has_command;
+  v.command_pending = ch.has_command || ch.has_loop_command;
   v.hw_loop = ch.cfg.loop_mode != 0;
   return v;
 }

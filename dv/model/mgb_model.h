@@ -50,11 +50,13 @@ enum Option {
   kOptBlockLostEvent = 0,    // emit event 7 for every lost block
   kOptEpochOffEvent = 1,     // mark a cancelled schedule on restart markers (event 9, beat 4)
   kOptCheckClosedForm = 2,   // compare stepped NCOs with closed form
-  kOptRestartEvents = 3,     // emit events 3, 6 and 9 at a front-end restart
+  kOptRestartEvents = 3,     // emit events 3, 6, 11 and 9 at a front-end restart
   kOptLoopEngine = 4,        // pass records through the loop engine and apply its commands
   kOptLoopStaleEvent = 5,    // report a loop command whose generation is stale (event 5)
   kOptChannels = 6,          // channels of the build under test, up to kChannels
-  kOptCommitEntries = 7      // commit entries of the build under test, up to kCommitEntries
+  kOptCommitEntries = 7,     // commit entries of the build under test, up to kCommitEntries
+  kOptRestartLoopCommandEvent = 8,  // report a loop command cleared by a front-end restart (event 6)
+  kNumOptions = 9
 };
 
 struct Signal {
@@ -322,7 +324,7 @@ class Model {
   int64_t step_ = 0;
   uint64_t next_block_ = 0;
   bool started_ = false;
-  int options_[8];
+  int options_[kNumOptions];
   std::string warnings_;
 };
 

@@ -12,6 +12,7 @@ package mgb_model_pkg;
   localparam int OptLoopStaleEvent = 5;
   localparam int OptChannels = 6;
   localparam int OptCommitEntries = 7;
+  localparam int OptRestartLoopCommandEvent = 8;
 
   // Commit outcomes at posting
   localparam int CommitOk = 0;

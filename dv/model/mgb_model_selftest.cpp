@@ -1442,6 +1442,89 @@ void test_model_loop() {
   check(b.model.command(4, 7, 7, 7, false, -1) == kCommandOk, "host command accepted again");
   check(b.model.take_warnings().empty(), "no model warnings");
 }
+
+// a front-end restart with a loop command and loop-mode changes pending: the
+// slot cleared, the cancels in order with the front-end flag, mode and
+// generation kept, and no cancel left for a later commit
+void test_model_loop_restart() {
+  std::printf("front-end restart with hardware loops\n");
+  for (int report = 0; report <= 1; ++report) {
+    Bench b;
+    b.model.set_option(kOptLoopEngine, 1);
+    b.model.set_option(kOptRestartLoopCommandEvent, report);
+    uint32_t words[8];
+    example_profile(words, false, false);
+    b.model.set_profile(2, words);
+    Signal mem;
+    mem.mem_code = true;
+    mem.length = 256;
+    b.model.set_signal(1, mem);
+    b.code_i = 2;
+    b.code_q = -3;
+    Commit hw = memory_commit(4, 1, 0x80000000u);
+    hw.cfg.loop_mode = 1;
+    hw.cfg.loop_profile = 2;
+    hw.track.carrier_rate = 5000;
+    Commit sw = memory_commit(7, 1, 0x80000000u);
+    sw.cfg.loop_profile = 2;
+    check(b.model.commit(hw) == kCommitOk && b.model.commit(sw) == kCommitOk, "two commits accepted");
+    b.run();
+    b.run();  // block 1: both commits
+    b.run();  // block 2: the hardware-loop channel dumps
+    check(b.model.view(4).command_pending, "loop command pending after the dump");
+    check(b.model.command(7, 11, 12, 40, false, -1) == kCommandOk, "host command on the software channel");
+    const int generation4 = b.model.view(4).generation;
+    const int generation7 = b.model.view(7).generation;
+    b.model.loop_mode_at(7, true, b.model.next_block());
+    b.model.loop_mode_at(4, false, b.model.next_block());
+    Record r;
+    while (b.model.pop(kRingEvent, r)) {
+    }
+    b.run(kBlockRestart);
+    std::vector<Record> events;
+    while (b.model.pop(kRingEvent, r)) events.push_back(r);
+    const size_t want = report ? 5 : 4;
+    bool order = events.size() == want;
+    size_t k = 0;
+    if (order && report) {
+      order = events[k].beat[2] == kEvCommandCancelled && channel_of(events[k]) == 4 &&
+              generation_of(events[k]) == generation4;
+      ++k;
+    }
+    if (order) {
+      order = events[k].beat[2] == kEvCommandCancelled && channel_of(events[k]) == 7 &&
+              events[k + 1].beat[2] == kEvLoopMode && channel_of(events[k + 1]) == 4 &&
+              events[k + 1].beat[3] == 0 && generation_of(events[k + 1]) == generation4 &&
+              events[k + 2].beat[2] == kEvLoopMode && channel_of(events[k + 2]) == 7 &&
+              events[k + 2].beat[3] == 1 && generation_of(events[k + 2]) == generation7 &&
+              events[k + 3].beat[2] == kEvFrontEndRestart && events[k + 3].beat[3] == 0x90;
+    }
+    for (const Record &e : events) order = order && flags_of(e) == 2 && e.beat[1] == 0;
+    check(order, report ? "restart: command cancels, loop-mode cancels, restart, loop command reported"
+                        : "restart: command cancel, loop-mode cancels, restart, loop command cleared silently");
+    check(!b.model.view(4).command_pending && !b.model.view(7).command_pending, "restart clears the pending slot");
+    check(b.model.view(4).hw_loop && !b.model.view(7).hw_loop, "cancelled changes keep the modes");
+    check(b.model.view(4).generation == generation4 && b.model.view(7).generation == generation7,
+          "cancelled changes keep the generations");
+
+    // a commit after the restart finds no command to cancel
+    b.next_block = 0;
+    Commit again = memory_commit(4, 1, 0x80000000u);
+    again.cfg.loop_mode = 1;
+    again.cfg.loop_profile = 2;
+    check(b.model.commit(again) == kCommitOk, "commit after the restart accepted");
+    b.run();
+    b.run();
+    bool cancelled = false, applied = false, mode = false;
+    while (b.model.pop(kRingEvent, r)) {
+      cancelled = cancelled || r.beat[2] == kEvCommandCancelled;
+      applied = applied || (r.beat[2] == kEvCommitApplied && channel_of(r) == 4 && r.beat[1] == 1);
+      mode = mode || r.beat[2] == kEvLoopMode;
+    }
+    check(applied && !cancelled && !mode, "commit after the restart: applied, no cancel, no mode change");
+    check(b.model.take_warnings().empty(), "no model warnings");
+  }
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1465,6 +1548,7 @@ int main(int argc, char **argv) {
   test_realign();
   test_cn0();
   test_model_loop();
+  test_model_loop_restart();
   std::printf("brute-force comparison, %d seeds\n", seeds);
   for (int s = 1; s <= seeds; ++s) test_brute_force(unsigned(s));
   std::printf("%d passed, %d failed\n", checks - failures, failures);

@@ -23,7 +23,7 @@ come in any order, because the documents do not order them.
 | Method | Meaning |
 |---|---|
 | `new()`, `reset()` | a model in the state after a core reset |
-| `set_option(option, value)` | `OptBlockLostEvent` (event 7), `OptEpochOffEvent` (a cancelled schedule marked on restart markers and reported in beat 4 of event 9), `OptRestartEvents` (events 3, 6 and 9 of a restart), `OptCheckClosedForm`, `OptLoopStaleEvent` (event 5 for a loop command whose generation is stale); all default to 1. `OptLoopEngine` (default 0) passes every record through the loop engine and applies its commands; with 0 the records are those the correlator makes |
+| `set_option(option, value)` | `OptBlockLostEvent` (event 7), `OptEpochOffEvent` (a cancelled schedule marked on restart markers and reported in beat 4 of event 9), `OptRestartEvents` (events 3, 6, 11 and 9 of a restart), `OptCheckClosedForm`, `OptLoopStaleEvent` (event 5 for a loop command whose generation is stale), `OptRestartLoopCommandEvent` (event 6 for a loop command that a front-end restart clears); all default to 1. `OptLoopEngine` (default 0) passes every record through the loop engine and applies its commands; with 0 the records are those the correlator makes |
 | `set_signal(entry, mgb_signal_t)` | one signal-table entry |
 | `code_write(word, data, strobes)` | code-memory word `word` (bit address / 32), byte strobes |
 | `commit(mgb_commit_req_t)` | a commit or a cancel; returns `CommitOk`, `CommitBusy`, `CommitFull` or `CommitInvalid` for an add, and 1 when a cancel removed a pending commit |
@@ -37,7 +37,7 @@ come in any order, because the documents do not order them.
 | `block_tagged(mgb_block_tag_t)` | processes an item with a tag given by the caller |
 | `pop(ring, item)`, `peek(ring, position, item)`, `remove(ring, position)`, `pending(ring)` | the expected records; `item` is an `mgb_expect_t` with `record`, `group` (block step) and `channel` (visit, -1 for block-level records) |
 | `set_profile(profile, mgb_loop_profile_t)` | the eight words of a loop profile |
-| `loop_mode_at(channel, hw_loop, block)` | a loop-mode change at the block that the engine's event 11 reported, as `command_at` does for host commands |
+| `loop_mode_at(channel, hw_loop, block)` | a loop-mode change at the block that the engine's event 11 reported, as `command_at` does for host commands. A change that a front-end restart cancelled is posted with the next block, and the restart step reports its cancel |
 | `hw_loop(index)`, `loop_status(index)` | a channel's loop mode, and the loop status that its next measurement record would carry |
 | `channel(index)` | an `mgb_model_channel_t`: enable, error, accumulating, generation, NCO state, `int_count`, `period_index`, pending commit and command |
 | `clear_error(index)` | clears a channel's error flag (CHAN_ERROR write) |
@@ -64,13 +64,25 @@ generation, the block being processed), and a current one with
 `has_command = 1` waits for the channel's next visit, where it replaces
 both rates from sample 0 and, with `align = 1`, the channel's `int_count`.
 A commit discards a waiting loop command and reports it cancelled, as it
-does a host command. Applied loop commands make no event.
+does a host command. Applied loop commands make no event. The
+command-pending bit of `channel()` shows a waiting command of either kind.
 
-Three of these rules are the model's reading of documents that leave them
+A front-end restart clears the waiting command of every channel, host or
+loop, and reports a host command as cancelled (event 6 with the front-end
+flag and block 0). It then cancels every loop-mode change that has not
+applied, in ascending channel order, each reported as event 11 with the
+front-end flag, block 0, the channel's generation and the requested mode
+in detail bit 0. The channel keeps its mode and generation. The restart
+event comes last.
+
+Four of these rules are the model's reading of documents that leave them
 open, and the top-level testbench may need options for them: the block
 and ordering of the stale-command event, whether a stale command with
-`has_command = 0` is reported, and the cancel report of a discarded loop
-command.
+`has_command = 0` is reported, the cancel report of a loop command that a
+commit discards, and whether a restart reports the loop command it clears
+(`OptRestartLoopCommandEvent`). The specification lists only host commands
+among the cancels that a restart reports, while the interface's event
+order names command cancels without saying which.
 
 ## Loop engine alone
 
@@ -129,7 +141,8 @@ index examples), GPS C/A PRN 1 and 2 against the
 phase-selector construction (PRN 1 starts 1100100000), the reload count of
 an L5-style register, the BOC formula, a hand-computed dump of a constant
 input, saturation over a long integration, commit, command, lost-block,
-channel-error and restart events, and 200 random channels against a
+channel-error and restart events, a restart with a loop command and
+loop-mode changes pending, and 200 random channels against a
 brute-force sum over absolute sample indices.
 
 ## Loop runs on the model
