@@ -202,6 +202,7 @@ task automatic advance_model(longint unsigned done, int unsigned lag);
       model_next++;
     end
     post_requests(model_next);
+    post_restart_loop_modes(model_epoch, model_next);
     blk = '0;
     blk.kind = BlockRestart;
     tag = model.block(blk);

@@ -201,8 +201,9 @@ endtask
 // in a loop-mode event, and the model takes the change just before it steps
 // that block.
 typedef struct {
-  int channel;
-  bit hw;
+  int          channel;
+  bit          hw;
+  int unsigned epoch;
 } mode_req_t;
 
 mode_req_t   mode_reqs[$];
@@ -212,7 +213,7 @@ int unsigned mode_changes_posted;
 task automatic set_loop_mode(int channel, bit hw, mgb_axil_resp_e expected = AxilOkay);
   /*verilator no_inline_task*/
   reg_write(RegLoopMode, {23'd0, hw, 2'd0, 6'(channel)}, expected);
-  if (expected == AxilOkay) mode_reqs.push_back('{channel, hw});
+  if (expected == AxilOkay) mode_reqs.push_back('{channel, hw, stream_epoch_now()});
 endtask
 
 // Called by the block stream before the model steps a block
@@ -221,7 +222,7 @@ function automatic void post_loop_modes(longint unsigned block);
     mgb_record_t ev = seen_events[k];
     int c = int'(ev.header.channel);
     int found = -1;
-    if (ev.beat2[7:0] != EvLoopMode || ev.beat1 != block) continue;
+    if (ev.beat2[7:0] != EvLoopMode || ev.beat1 != block || ev.header.flags[EventFlagFrontEnd]) continue;
     if (loop_mode_posted.exists(block_key(c, block))) continue;
     loop_mode_posted[block_key(c, block)] = 1'b1;
     foreach (mode_reqs[r]) if (found < 0 && mode_reqs[r].channel == c) found = r;
@@ -236,6 +237,23 @@ function automatic void post_loop_modes(longint unsigned block);
     mode_changes_posted++;
     mode_reqs.delete(found);
   end
+endfunction
+
+// Called by the block stream before the model steps a restart marker of
+// stream epoch epoch. A change written in that epoch that no block of it
+// applied was still pending at the marker, so the model takes it for the
+// next block and its restart step reports the cancel.
+function automatic void post_restart_loop_modes(int unsigned epoch, longint unsigned next_block);
+  mode_req_t keep[$];
+  foreach (mode_reqs[r]) begin
+    if (mode_reqs[r].epoch > epoch) begin
+      keep.push_back(mode_reqs[r]);
+      continue;
+    end
+    model.loop_mode_at(mode_reqs[r].channel, mode_reqs[r].hw, next_block);
+    mode_changes_posted++;
+  end
+  mode_reqs = keep;
 endfunction
 
 // ---------------------------------------------------------------- commits with hardware loops
