@@ -436,6 +436,32 @@ fe_reset_merge_three   three front-end resets under STOP with four channels
                        SLOT_BUSY grow by 13, the six events and the seven
                        abandoned blocks, BLOCK_INDEX reads 3 while block 4
                        fills, and records match the model
+fe_reset_loop_pending  a front-end reset with loop work pending, on the six
+                       channels of fe_reset_owed_hw with its host commands,
+                       commits and epoch schedule. Channel 5 dumps in block
+                       ``b``, and once ``b`` is done its CHAN_STATUS must show
+                       a loop command pending. Channel 1 then asks for
+                       hardware loops and channel 3 for software loops, and
+                       the front end is reset at sample 29 of ``b + 1``, when
+                       the last word of ``b`` has reached the core and word 0
+                       of ``b + 1`` has not, so no block is lost. The events
+                       must be seven commit cancels, the command cancels of
+                       channels 0 and 1, the loop-mode cancels of channels 1
+                       (detail 1) and 3 (detail 0), and a restart that stops
+                       the six channels with the epoch bit set, all with the
+                       front-end flag and block 0. The order of the command
+                       cancels among channels and that of the loop-mode
+                       cancels are not specified, so each run is compared in
+                       channel order. Whether channel 5's cleared loop
+                       command is reported is not specified either, so a
+                       command cancel of channel 5 may come with the others
+                       and the model is set to match. Every channel status
+                       must then show no enable, commit or command, with its
+                       generation and loop mode kept. Three commits and an
+                       epoch at block 0 must apply and measure there, and a
+                       start of channel 5 in hardware loops at block 4 must
+                       give no command cancel. BLOCKS_LOST and FIFO_DROPS
+                       must not change, and records match the model
 host_commit_pending    four start commits for one block, a reprogram and a
                        stop commit for one block, a late commit under STOP, a
                        cancelled commit and a new start of the stopped

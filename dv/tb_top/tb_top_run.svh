@@ -74,6 +74,7 @@ task automatic run_test(string name);
     "fe_reset_owed": test_fe_reset_owed();
     "fe_reset_owed_hw": test_fe_reset_owed_hw();
     "fe_reset_merge_three": test_fe_reset_merge_three();
+    "fe_reset_loop_pending": test_fe_reset_loop_pending();
     "acq_capture_shifts": test_acq_capture_shifts();
     "acq_capture_stopped": test_acq_capture_stopped();
     "acq_capture_slot_busy": test_acq_capture_slot_busy();

@@ -63,6 +63,7 @@ function automatic string event_token(int code, longint unsigned channel, longin
   string text = $sformatf(" %0d:%0d@%0d", code, channel, block);
   if (flags != 0) text = {text, $sformatf("/f%0d", flags)};
   if (code == int'(EvFrontEndRestart)) text = {text, $sformatf("/d%0h/e%0d", detail, epoch_off)};
+  if (code == int'(EvLoopMode)) text = {text, $sformatf("/d%0h", detail)};
   return text;
 endfunction
 
@@ -434,4 +435,208 @@ task automatic test_fe_reset_merge_three();
   expect_true(irq_seen[IrqSlotBusy], $sformatf("%s: SLOT_BUSY interrupt not seen", what));
   expect_true(restarts_stepped == 1, $sformatf("%s: %0d restarts in the block stream, expected 1", what,
                                                restarts_stepped));
+endtask
+
+// ---------------------------------------------------------------- loop work pending at a restart
+localparam int unsigned PendingCommandChannel = 5;
+localparam int unsigned PendingToHardware = 1;
+localparam int unsigned PendingToSoftware = 3;
+localparam longint unsigned PendingRestartBlock = 4;
+
+// fe_clk_i at 2.048 MHz, one sample an edge. A word then takes 1,875 core
+// cycles, more than the 608 that the progress bound gives the visits of a
+// block of six channels, so the visits of a block end before the next word
+// reaches the core.
+localparam real PendingFeHalfNs = 5.0 * OwedFeHalfNs;
+
+typedef struct {
+  int    code;
+  int    channel;
+  bit    sortable;
+  string text;
+} event_token_t;
+
+// As seen_event_text, with every run of command cancels or loop-mode cancels
+// of a restart put in ascending channel order. The interface orders the
+// commit cancels of a restart by channel, but not these.
+function automatic string restart_event_text(int unsigned from);
+  event_token_t tokens[$];
+  event_token_t run[$];
+  string text = "";
+  for (int unsigned k = from; k < seen_events.size(); k++) begin
+    event_token_t t;
+    t.code = int'(seen_events[k].beat2[7:0]);
+    t.channel = int'(seen_events[k].header.channel);
+    t.sortable = int'(seen_events[k].header.flags) == FrontEndFlag &&
+                 (t.code == int'(EvCommandCancelled) || t.code == int'(EvLoopMode));
+    t.text = event_token(t.code, seen_events[k].header.channel, seen_events[k].beat1, int'(seen_events[k].header.flags),
+                         seen_events[k].beat3, seen_events[k].beat4);
+    tokens.push_back(t);
+  end
+  for (int k = 0; k <= tokens.size(); k++) begin
+    if (k < tokens.size() && tokens[k].sortable && (run.size() == 0 || run[0].code == tokens[k].code)) begin
+      run.push_back(tokens[k]);
+      continue;
+    end
+    for (int i = 1; i < run.size(); i++)
+      for (int j = i; j > 0 && run[j - 1].channel > run[j].channel; j--) begin
+        event_token_t swap = run[j];
+        run[j] = run[j - 1];
+        run[j - 1] = swap;
+      end
+    foreach (run[j]) text = {text, run[j].text};
+    run.delete();
+    if (k < tokens.size()) begin
+      if (tokens[k].sortable) run.push_back(tokens[k]);
+      else text = {text, tokens[k].text};
+    end
+  end
+  return text.len() == 0 ? " none" : text;
+endfunction
+
+// Six channels run as in fe_reset_owed_hw, channels 2 to 5 in hardware loops,
+// with host commands pending on 0 and 1, seven commits far ahead and the epoch
+// schedule on, and then the front end slows to 2.048 MHz. Channel 5 dumps in
+// block b, so a loop command with rates waits in its slot once b is done.
+// Then channel 1 asks for hardware loops and channel 3 for software loops,
+// and the front end is reset at sample 29 of block b + 1. By then the last
+// word of b has reached the core and word 0 of b + 1 has not (interface,
+// "Sample crossing latency"), so no block is lost and the marker comes right
+// after the visits of b, with both changes still pending. The restart must clear the slot and cancel the changes, each
+// channel keeping its mode and generation.
+task automatic test_fe_reset_loop_pending();
+  /*verilator no_inline_task*/
+  string what = "restart with loop work pending";
+  longint unsigned done, last, reset_at, reset_sample;
+  longint unsigned lost_before, drops_before, lost_after, drops_after;
+  int unsigned epoch_old, from, tries;
+  bit [63:0] running = (64'd1 << OwedChannels) - 1;
+  bit [31:0] status;
+  bit loop_cancel, dump_seen;
+  string want, seen, raw;
+
+  owed_bring_up(1'b1, OwedChannels, OwedCommits);
+  fe_half = PendingFeHalfNs;
+  read_block_index(done);
+  last = boundary_block(PendingCommandChannel, done + 4);
+  expect_true(last != 0, $sformatf("%s: no code-period boundary of channel %0d found", what, PendingCommandChannel));
+  while (last_block_done + 3 < last) run_blocks(1);
+  hold_service();
+  epoch_old = stream_epoch_now();
+  read_block_index(done);
+  expect_true(done < last, $sformatf("%s: BLOCK_INDEX %0d, past block %0d", what, done, last));
+  drain_ring(2);
+  from = seen_events.size();
+  seen_meas.delete();
+  service_irq();
+  irq_seen = 0;
+  read_counter(RegBlocksLost, lost_before);
+  read_counter(RegFifoDrops, drops_before);
+  save_channel_states();
+  allow_lost(epoch_old, last, last + 1);
+
+  // block b done, then the two changes
+  tries = 0;
+  do begin
+    read_block_index(done);
+    tries++;
+  end while (done < last && tries < 50000);
+  expect_true(done == last, $sformatf("%s: BLOCK_INDEX %0d while waiting for block %0d", what, done, last));
+  note($sformatf("%s: BLOCK_INDEX reads %0d at sample %0d of block %0d after %0d reads", what, done,
+                 fe_samples() % 512, fe_samples() / 512, tries));
+  // The service is held, so the block stream learns the old count's last
+  // block here rather than from a block-lost event.
+  max_block_seen[epoch_old] = last;
+  set_loop_mode(PendingToHardware, 1'b1);
+  set_loop_mode(PendingToSoftware, 1'b0);
+
+  // BLOCK_INDEX can move before the command of the block's last hardware-loop
+  // dump is back, which takes up to the loop engine's 48 cycles.
+  tries = 0;
+  do begin
+    reg_read(RegChanStatusBase + 16'(4 * PendingCommandChannel), status);
+    tries++;
+  end while (!status[ChanStatusCommandBit] && tries < 10);
+  expect_true(status[ChanStatusCommandBit] && status[ChanStatusHwLoopBit],
+              $sformatf("%s: CHAN_STATUS_%0d %08h after block %0d and %0d reads, expected a loop command pending",
+                        what, PendingCommandChannel, status, last, tries));
+
+  reset_at = 512 * (last + 1) + 29;
+  expect_true(fe_samples() < reset_at, $sformatf("%s: writes answered at sample %0d, past %0d", what, fe_samples(),
+                                                 reset_at));
+  wait_samples(reset_at);
+  reset_sample = fe_samples();
+  fe_reset_short();
+  note($sformatf("%s: block %0d done, front end reset at sample %0d of block %0d", what, last,
+                 reset_sample % 512, reset_sample / 512));
+
+  tries = 0;
+  while (stream_epoch_now() == epoch_old && tries < 400) begin
+    core_cycles(50);
+    drain_ring(2);
+    tries++;
+  end
+  expect_true(stream_epoch_now() == epoch_old + 1, $sformatf("%s: no restart event", what));
+  check_channel_states(running, what);
+
+  // Whether the restart reports the loop command it clears is left open, so
+  // the model follows the engine there and the test prints which it was.
+  loop_cancel = 1'b0;
+  for (int unsigned k = from; k < seen_events.size(); k++)
+    if (int'(seen_events[k].beat2[7:0]) == EvCommandCancelled && seen_events[k].header.channel == PendingCommandChannel)
+      loop_cancel = 1'b1;
+  model.set_option(OptRestartLoopCommandEvent, int'(loop_cancel));
+  if (loop_cancel) note($sformatf("%s: the loop command of channel %0d cleared with a command cancel", what,
+                                  PendingCommandChannel));
+  else note($sformatf("%s: the loop command of channel %0d cleared without an event", what, PendingCommandChannel));
+
+  first_prepare(0);
+  first_writes(epoch_old + 1, what);
+
+  // a hardware-loop start of the channel whose command was cleared, which a
+  // command left in its slot would turn into a command cancel
+  wait_samples(512 + 256);
+  read_block_index(done);
+  expect_true(done == 0, $sformatf("%s: BLOCK_INDEX %0d with block 1 of the new count filling, expected 0", what,
+                                   done));
+  commit_hw(PendingCommandChannel, PendingCommandChannel, sat_prn(PendingCommandChannel), PendingRestartBlock, 0.0,
+            0.0, 1, ProfileTrack, 1'b1, 0.0);
+  run_time(12 * 1024.0 * PendingFeHalfNs);
+  check_sample_index(what);
+  finish_stream();
+
+  // every event since the changes, in order
+  want = "";
+  for (int k = 0; k < int'(OwedCommits); k++)
+    want = {want, event_token(EvCommitCancelled, OwedCommitFirst + k, 0, FrontEndFlag)};
+  for (int c = 0; c < int'(OwedSoftware); c++) want = {want, event_token(EvCommandCancelled, c, 0, FrontEndFlag)};
+  if (loop_cancel) want = {want, event_token(EvCommandCancelled, PendingCommandChannel, 0, FrontEndFlag)};
+  want = {want, event_token(EvLoopMode, PendingToHardware, 0, FrontEndFlag, 1),
+          event_token(EvLoopMode, PendingToSoftware, 0, FrontEndFlag, 0),
+          event_token(EvFrontEndRestart, 0, 0, FrontEndFlag, running, 1)};
+  for (int c = 0; c < int'(RestartChannels); c++) want = {want, event_token(EvCommitApplied, c, 0, 0, 1)};
+  want = {want, event_token(EvCommitApplied, PendingCommandChannel, PendingRestartBlock, 0, 1)};
+  raw = seen_event_text(from);
+  seen = restart_event_text(from);
+  note($sformatf("%s: events%s", what, raw));
+  expect_true(seen == want, $sformatf("%s: events%s, expected%s", what, seen, want));
+
+  read_counter(RegBlocksLost, lost_after);
+  read_counter(RegFifoDrops, drops_after);
+  expect_true(lost_after == lost_before, $sformatf("%s: BLOCKS_LOST grew by %0d, expected 0", what,
+                                                   lost_after - lost_before));
+  expect_true(drops_after == drops_before, $sformatf("%s: FIFO_DROPS went from %0d to %0d", what, drops_before,
+                                                     drops_after));
+  expect_true(irq_seen[IrqFrontEndRestart], $sformatf("%s: FE_RESTART interrupt not seen", what));
+  expect_true(irq_seen[IrqChannelError], $sformatf("%s: CHANNEL_ERROR interrupt not seen", what));
+  first_records(after_restarts(from, 1), what);
+  expect_true(restarts_stepped == 1, $sformatf("%s: %0d restarts in the block stream, expected 1", what,
+                                               restarts_stepped));
+  dump_seen = 1'b0;
+  foreach (seen_dumps[k])
+    if (seen_dumps[k].header.channel == PendingCommandChannel && seen_dumps[k].beat1 / 512 == last &&
+        seen_dumps[k].header.flags == 0)
+      dump_seen = 1'b1;
+  expect_true(dump_seen, $sformatf("%s: no valid dump of channel %0d in block %0d, the case is not reached", what,
+                                   PendingCommandChannel, last));
 endtask
