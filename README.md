@@ -395,10 +395,18 @@ in `doc/test_plan.rst`.
   bound the correlator may still owe 816 cycles of visits when word 0
   needs its slot about 365 core cycles after the clear. The test therefore
   runs `fe_clk_i` at 10.24 MHz.
-- The reference model neither reports the loop-mode cancels of a
-  front-end restart nor clears a loop-engine command pending at one, so no
-  top-level test has a mode change or a loop command pending at a restart
-  (`tb_corr` test `hw_loops` has the mode change, with the model off).
+- A front-end restart with loop work pending is tested by
+  `fe_reset_loop_pending` (seeds 1 and 2 pass): a loop command waits in
+  the slot of a hardware-loop channel, and two loop-mode changes are
+  written after the last block's visits. The documents leave two points
+  open, so the test accepts either outcome for them. Whether a restart
+  reports the loop command that it clears is not stated, because the
+  specification lists only host commands among the cancels it reports.
+  The engine clears it without an event, and the model follows the engine
+  through `OptRestartLoopCommandEvent`. The order among channels of a
+  restart's command cancels and of its loop-mode cancels is not stated
+  either (only the commit cancels are in channel order), so each run is
+  compared sorted by channel. The engine gave them in ascending order.
 - `make formal` fails on the correlator's `progress` task: the per-block
   progress bound (288 cycles at two channels) has no finished proof. Its
   unbounded proof (abc pdr) times out at 300 s, runs of 24 minutes at two
