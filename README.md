@@ -407,6 +407,11 @@ in `doc/test_plan.rst`.
   restart's command cancels and of its loop-mode cancels is not stated
   either (only the commit cancels are in channel order), so each run is
   compared sorted by channel. The engine gave them in ascending order.
+- Found by reading the model, not run: when a commit applies at the same
+  visit as a loop-mode change, the reference model drops the change,
+  where the specification applies the commit first and then the requested
+  mode. No test makes the two meet, so the engine's behaviour there is
+  not checked.
 - `make formal` fails on the correlator's `progress` task: the per-block
   progress bound (288 cycles at two channels) has no finished proof. Its
   unbounded proof (abc pdr) times out at 300 s, runs of 24 minutes at two
