@@ -184,24 +184,28 @@ test-%:
 	fi
 
 # Coverage reads the data that make test left in each bench's folder, and
-# runs make test first when a verdict is missing or older than the sources.
+# runs make test first when a verdict is missing, not a pass or older than
+# the sources. The report still prints the figures when that run fails,
+# and the target then fails with the benches and tests that failed.
 COVERAGE_BENCHES := $(filter-out model tb_plant,$(BENCHES))
 COVERAGE_SOURCES := Makefile $(shell find rtl dv -path dv/mutants -prune -o -path dv/coverage -prune -o \
   -type f -print 2> /dev/null)
 
 coverage:
-	@stale=0; \
-	for bench in $(COVERAGE_BENCHES); do \
+	@stale=0; failed=0; \
+	for bench in $(BENCHES); do \
 	  result=$(abspath $(COVERAGE_BUILD))/tests/$$bench/result; \
-	  if [ ! -f $$result ] || [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
+	  if [ ! -f $$result ] || ! head -n 1 $$result | grep -q '^PASS ' || \
+	      [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
 	    stale=1; \
 	  fi; \
 	done; \
 	if [ $$stale -eq 1 ]; then \
-	  $(MAKE) --no-print-directory test COVERAGE=1 BUILD_DIR=$(abspath $(COVERAGE_BUILD)) || true; \
-	fi
+	  $(MAKE) --no-print-directory test COVERAGE=1 BUILD_DIR=$(abspath $(COVERAGE_BUILD)) || failed=1; \
+	fi; \
 	python3 dv/coverage/report.py --build $(abspath $(COVERAGE_BUILD)) --benches $(COVERAGE_BENCHES) \
-	  --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage
+	  --verdicts $(BENCHES) --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage || failed=1; \
+	test $$failed -eq 0
 
 build-%:
 	@mkdir -p $(BUILD_DIR)/tests/$*

@@ -148,6 +148,23 @@ def encode(fields):
     return "".join(f"\x01{key}\x02{value}" for key, value in fields.items())
 
 
+def known_failures(bench):
+    """Tests of a bench that run but whose failure make test does not count."""
+    path = os.path.join(ROOT, "dv", bench, "known_failures.txt")
+    if not os.path.isfile(path):
+        return set()
+    with open(path) as listing:
+        return {text.split()[0] for text in listing if text.strip() and not text.startswith("#")}
+
+
+def expected_runs(bench):
+    path = os.path.join(ROOT, "dv", bench, "tests.txt")
+    if not os.path.isfile(path):
+        return ["run"]
+    with open(path) as listing:
+        return [text.strip() for text in listing if text.strip()]
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -161,10 +178,34 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, help="folder with tests/<bench>/coverage")
     parser.add_argument("--benches", required=True, nargs="+")
+    parser.add_argument("--verdicts", nargs="*", default=[],
+                        help="benches whose verdict of the same make test must be a pass")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
+
+    # The figures only stand on a test run that passed
+    failed_runs = []
+    for bench in dict.fromkeys(args.verdicts + args.benches):
+        result = os.path.join(args.build, "tests", bench, "result")
+        if not os.path.isfile(result):
+            failed_runs.append(f"{bench} (no verdict)")
+            continue
+        with open(result, errors="replace") as verdict:
+            first = verdict.readline().strip()
+        if not first.startswith("PASS "):
+            failed_runs.append(first or f"{bench} (empty verdict)")
+        summary = os.path.join(args.build, "tests", bench, "logs", "summary.txt")
+        if os.path.isfile(summary):
+            known = known_failures(bench)
+            with open(summary, errors="replace") as lines:
+                for text in lines:
+                    words = text.split()
+                    if len(words) > 1 and words[0] == "FAIL" and words[1] not in known:
+                        failed_runs.append(f"{bench} {text.strip()[5:]}")
+    for entry in failed_runs:
+        print(f"FAIL test run: {entry}")
 
     exclusions = [Exclusion(number, *parts)
                   for number, parts in read_table(os.path.join(HERE, "exclusions.txt"), 3)]
@@ -184,10 +225,22 @@ def main():
     cover_hits = {}
     cover_seen = {}
     runs = 0
+    missing = []
+    missing_known = []
     for bench in args.benches:
-        files = sorted(glob.glob(os.path.join(args.build, "tests", bench, "coverage", "*.dat")))
+        folder = os.path.join(args.build, "tests", bench, "coverage")
+        files = sorted(glob.glob(os.path.join(folder, "*.dat")))
         if not files:
-            fail(f"no coverage data for {bench}; run make test with COVERAGE=1")
+            missing.append(f"{bench} (no data at all; run make test with COVERAGE=1)")
+            continue
+        # A bench with a test list writes one file per test, any other one run.dat
+        known = known_failures(bench)
+        for name in expected_runs(bench):
+            if not os.path.isfile(os.path.join(folder, f"{name}.dat")):
+                if name in known:
+                    missing_known.append(f"{bench} {name}")
+                else:
+                    missing.append(f"{bench} {name}")
         runs += len(files)
         kept = []
         for data_file in files:
@@ -228,6 +281,11 @@ def main():
             out.write("# SystemC::Coverage-3\n")
             out.write("\n".join(kept) + ("\n" if kept else ""))
         normalized.append(out_file)
+
+    for entry in missing:
+        print(f"FAIL no coverage data from {entry}")
+    if not normalized:
+        fail("no coverage data from any bench")
 
     for exclusion in exclusions:
         if not exclusion.used:
@@ -301,6 +359,8 @@ def main():
                 gaps.write(f"branch {path}:{line} {branch}: {source_line(path, line).strip()}\n")
 
     print(f"coverage of rtl/ from {runs} runs of {len(args.benches)} benches")
+    for entry in missing_known:
+        print(f"MISSING data of known failure {entry}, so the figures leave it out")
     print(f"{'unit':<12} {'lines':>16} {'branches':>16}")
     total = [0, 0, 0, 0]
     for unit in sorted(units):
@@ -340,6 +400,12 @@ def main():
         print(f"FAIL {len(failed)} of {len(cover_names)} cover points not hit")
         verdict = False
     if unmeasured:
+        verdict = False
+    if missing:
+        print("FAIL coverage data missing: " + ", ".join(missing))
+        verdict = False
+    if failed_runs:
+        print("FAIL the figures come from a test run that failed: " + ", ".join(failed_runs))
         verdict = False
     print(f"gaps listed in {os.path.relpath(os.path.join(args.out, 'gaps.txt'), ROOT)}")
     print("PASS coverage" if verdict else "FAIL coverage")
