@@ -94,12 +94,15 @@ BENCHES := tb_crossing tb_regs tb_prim tb_plant model tb_loop_arith tb_loop tb_c
 FORMAL := $(wildcard formal/*.sby)
 FORMAL_JOBS ?= 2
 
-# With COVERAGE=1 the benches are built with line, branch and
-# cover-property coverage. A bench built one way is not rebuilt the other
-# way by itself, so make coverage builds in a folder of its own.
-COVERAGE ?= 0
-COVERAGE_BUILD ?= $(BUILD_DIR)/coverage-build
-COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+# The benches are built with line, branch and cover-property coverage
+# unless COVERAGE=0, so make coverage reads the data of make test instead of
+# building and running every bench a second time. A bench folder built with
+# other flags is emptied first, because the bench makefiles do not rebuild
+# on a change of flags.
+COVERAGE ?= 1
+COVERAGE_BUILD ?= $(BUILD_DIR)
+COVERAGE_ON := --coverage-line --coverage-user
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_ON))
 COVERAGE_MIN ?= 90
 
 # The benches' C++ goes through ccache when it is installed. A mutant copy
@@ -169,7 +172,7 @@ test:
 	test $$failed -eq 0
 
 # The old coverage data goes on a line of its own, which make -n only prints
-test-%:
+test-%: flags-%
 	@rm -rf $(abspath $(BUILD_DIR))/tests/$*/coverage
 	@dir=$(abspath $(BUILD_DIR))/tests/$*; mkdir -p $$dir; \
 	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build \
@@ -196,6 +199,8 @@ coverage:
 	for bench in $(BENCHES); do \
 	  result=$(abspath $(COVERAGE_BUILD))/tests/$$bench/result; \
 	  if [ ! -f $$result ] || ! head -n 1 $$result | grep -q '^PASS ' || \
+	      [ "$$(cat $(abspath $(COVERAGE_BUILD))/tests/$$bench/coverage_flags 2> /dev/null)" != \
+	        "$(COVERAGE_ON)" ] || \
 	      [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
 	    stale=1; \
 	  fi; \
@@ -207,8 +212,14 @@ coverage:
 	  --verdicts $(BENCHES) --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage || failed=1; \
 	test $$failed -eq 0
 
-build-%:
-	@mkdir -p $(BUILD_DIR)/tests/$*
+flags-%:
+	@dir=$(abspath $(BUILD_DIR))/tests/$*; \
+	if [ -d $$dir ] && [ "$$(cat $$dir/coverage_flags 2> /dev/null)" != "$(COVERAGE_FLAGS)" ]; then \
+	  echo "$*: coverage flags changed, building again"; rm -rf $$dir; \
+	fi; \
+	mkdir -p $$dir; echo "$(COVERAGE_FLAGS)" > $$dir/coverage_flags
+
+build-%: flags-%
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* \
 	  COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build
 
@@ -218,21 +229,25 @@ run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
+# The long runs outside CI build the top-level bench without coverage,
+# which makes its runs about three times as long.
+jitter cn0-sweep pull-in-sweep acq: COVERAGE = 0
+
 JITTER_TESTS := jitter $(foreach o,0 p3 m3 p12 m12 p8000.3 m8000.3,jitter_offset_$(o))
 
 jitter:
-	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory build-tb_top COVERAGE=$(COVERAGE)
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(JITTER_TESTS)"
 
 CN0_SWEEP := $(foreach p,1 2 4 5 10 20,cn0_sweep_$(p) cn0_sweep_$(p)d)
 PULL_IN_SWEEP := $(foreach o,2 3,$(foreach c,n z p,pull_in_sweep_$(o)$(c)))
 
 cn0-sweep:
-	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory build-tb_top COVERAGE=$(COVERAGE)
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(CN0_SWEEP)"
 
 pull-in-sweep:
-	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory build-tb_top COVERAGE=$(COVERAGE)
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(PULL_IN_SWEEP)"
 
 loop-model:
