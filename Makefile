@@ -187,9 +187,10 @@ test-%: flags-%
 	fi
 
 # Coverage reads the data that make test left in each bench's folder, and
-# runs make test first when a verdict is missing, not a pass or older than
-# the sources. The report still prints the figures when that run fails,
-# and the target then fails with the benches and tests that failed.
+# runs make test first when a verdict is missing or older than the sources
+# or a bench was built without coverage. A failed verdict is not run again,
+# so in CI a failing test costs one run. The report still prints the
+# figures then, and the target fails with the benches and tests that failed.
 COVERAGE_BENCHES := $(filter-out model tb_plant,$(BENCHES))
 COVERAGE_SOURCES := Makefile $(shell find rtl dv -path dv/mutants -prune -o -path dv/coverage -prune -o \
   -type f -print 2> /dev/null)
@@ -198,7 +199,7 @@ coverage:
 	@stale=0; failed=0; \
 	for bench in $(BENCHES); do \
 	  result=$(abspath $(COVERAGE_BUILD))/tests/$$bench/result; \
-	  if [ ! -f $$result ] || ! head -n 1 $$result | grep -q '^PASS ' || \
+	  if [ ! -f $$result ] || \
 	      [ "$$(cat $(abspath $(COVERAGE_BUILD))/tests/$$bench/coverage_flags 2> /dev/null)" != \
 	        "$(COVERAGE_ON)" ] || \
 	      [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
