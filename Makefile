@@ -105,6 +105,14 @@ COVERAGE_ON := --coverage-line --coverage-user
 COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_ON))
 COVERAGE_MIN ?= 90
 
+# tb_crossing draws its stimulus from the one $urandom generator in several
+# processes, whose order changes with coverage on, so with coverage it runs
+# another random sequence. make test builds it without coverage, and make
+# coverage builds and runs it with coverage in a folder of its own.
+COVERAGE_APART := tb_crossing
+COVERAGE_APART_BUILD = $(COVERAGE_BUILD)/coverage-apart
+bench_flags = $(if $(filter $(1),$(COVERAGE_APART)),,$(COVERAGE_FLAGS))
+
 # The benches' C++ goes through ccache when it is installed. A mutant copy
 # shares the cache of the tree it was made from, and paths are hashed
 # relative to the root of each tree, so the copy only compiles the objects
@@ -175,11 +183,11 @@ test:
 test-%: flags-%
 	@rm -rf $(abspath $(BUILD_DIR))/tests/$*/coverage
 	@dir=$(abspath $(BUILD_DIR))/tests/$*; mkdir -p $$dir; \
-	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build \
+	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir COVERAGE_FLAGS="$(call bench_flags,$*)" build \
 	    > $$dir/build.log 2>&1; then \
 	  { echo "FAIL $* (build, see $$dir/build.log)"; tail -n 20 $$dir/build.log; } > $$dir/result; \
 	elif $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir SEED=$(SEED) \
-	    $(if $(COVERAGE_FLAGS),COVERAGE_DIR=$$dir/coverage) run > $$dir/run.log 2>&1 && \
+	    $(if $(call bench_flags,$*),COVERAGE_DIR=$$dir/coverage) run > $$dir/run.log 2>&1 && \
 	    grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$$' $$dir/run.log; then \
 	  echo "PASS $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1)" > $$dir/result; \
 	else \
@@ -195,34 +203,46 @@ COVERAGE_BENCHES := $(filter-out model tb_plant,$(BENCHES))
 COVERAGE_SOURCES := Makefile $(shell find rtl dv -path dv/mutants -prune -o -path dv/coverage -prune -o \
   -type f -print 2> /dev/null)
 
+# Each folder to check, and whether its bench is built with coverage
+COVERAGE_FOLDERS = $(foreach bench,$(BENCHES),$(abspath $(COVERAGE_BUILD))/tests/$(bench):$(if \
+  $(filter $(bench),$(COVERAGE_APART)),off,on))
+COVERAGE_APART_FOLDERS = $(foreach bench,$(COVERAGE_APART),$(abspath $(COVERAGE_APART_BUILD))/tests/$(bench):on)
+
 coverage:
-	@stale=0; failed=0; \
-	for bench in $(BENCHES); do \
-	  result=$(abspath $(COVERAGE_BUILD))/tests/$$bench/result; \
-	  if [ ! -f $$result ] || \
-	      [ "$$(cat $(abspath $(COVERAGE_BUILD))/tests/$$bench/coverage_flags 2> /dev/null)" != \
-	        "$(COVERAGE_ON)" ] || \
-	      [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
-	    stale=1; \
-	  fi; \
-	done; \
-	if [ $$stale -eq 1 ]; then \
+	@failed=0; \
+	stale() { \
+	  for entry in "$$@"; do \
+	    folder=$${entry%%:*}; \
+	    built=off; [ -z "$$(cat $$folder/coverage_flags 2> /dev/null)" ] || built=on; \
+	    if [ ! -f $$folder/result ] || [ $$built != $${entry#*:} ] || \
+	        [ -n "$$(find $(COVERAGE_SOURCES) -newer $$folder/result -print -quit)" ]; then \
+	      return 0; \
+	    fi; \
+	  done; \
+	  return 1; \
+	}; \
+	if stale $(foreach entry,$(COVERAGE_FOLDERS),"$(entry)"); then \
 	  $(MAKE) --no-print-directory test COVERAGE=1 BUILD_DIR=$(abspath $(COVERAGE_BUILD)) || failed=1; \
 	fi; \
+	if stale $(foreach entry,$(COVERAGE_APART_FOLDERS),"$(entry)"); then \
+	  $(MAKE) --no-print-directory $(addprefix test-,$(COVERAGE_APART)) COVERAGE=1 COVERAGE_APART= \
+	    BUILD_DIR=$(abspath $(COVERAGE_APART_BUILD)); \
+	fi; \
 	python3 dv/coverage/report.py --build $(abspath $(COVERAGE_BUILD)) --benches $(COVERAGE_BENCHES) \
-	  --verdicts $(BENCHES) --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage || failed=1; \
+	  --verdicts $(BENCHES) $(foreach bench,$(COVERAGE_APART),--apart $(bench)=$(abspath $(COVERAGE_APART_BUILD))) \
+	  --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage || failed=1; \
 	test $$failed -eq 0
 
 flags-%:
 	@dir=$(abspath $(BUILD_DIR))/tests/$*; \
-	if [ -d $$dir ] && [ "$$(cat $$dir/coverage_flags 2> /dev/null)" != "$(COVERAGE_FLAGS)" ]; then \
+	if [ -d $$dir ] && [ "$$(cat $$dir/coverage_flags 2> /dev/null)" != "$(call bench_flags,$*)" ]; then \
 	  echo "$*: coverage flags changed, building again"; rm -rf $$dir; \
 	fi; \
-	mkdir -p $$dir; echo "$(COVERAGE_FLAGS)" > $$dir/coverage_flags
+	mkdir -p $$dir; echo "$(call bench_flags,$*)" > $$dir/coverage_flags
 
 build-%: flags-%
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* \
-	  COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build
+	  COVERAGE_FLAGS="$(call bench_flags,$*)" build
 
 # A run outside make test leaves its coverage data in coverage-run, apart
 # from the data that make coverage reads.

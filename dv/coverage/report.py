@@ -180,15 +180,28 @@ def main():
     parser.add_argument("--benches", required=True, nargs="+")
     parser.add_argument("--verdicts", nargs="*", default=[],
                         help="benches whose verdict of the same make test must be a pass")
+    parser.add_argument("--apart", action="append", default=[], metavar="BENCH=FOLDER",
+                        help="a bench whose run with coverage has a build folder of its own")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
+    folders = {bench: os.path.join(args.build, "tests", bench) for bench in args.benches}
+    runs_to_check = [os.path.join(args.build, "tests", bench)
+                     for bench in dict.fromkeys(args.verdicts + args.benches)]
+    for entry in args.apart:
+        bench, separator, folder = entry.partition("=")
+        if not separator:
+            fail(f"--apart {entry}: expected BENCH=FOLDER")
+        folders[bench] = os.path.join(folder, "tests", bench)
+        runs_to_check.append(folders[bench])
+
     # The figures only stand on a test run that passed
     failed_runs = []
-    for bench in dict.fromkeys(args.verdicts + args.benches):
-        result = os.path.join(args.build, "tests", bench, "result")
+    for run_folder in runs_to_check:
+        bench = os.path.basename(run_folder)
+        result = os.path.join(run_folder, "result")
         if not os.path.isfile(result):
             failed_runs.append(f"{bench} (no verdict)")
             continue
@@ -196,7 +209,7 @@ def main():
             first = verdict.readline().strip()
         if not first.startswith("PASS "):
             failed_runs.append(first or f"{bench} (empty verdict)")
-        summary = os.path.join(args.build, "tests", bench, "logs", "summary.txt")
+        summary = os.path.join(run_folder, "logs", "summary.txt")
         if os.path.isfile(summary):
             known = known_failures(bench)
             with open(summary, errors="replace") as lines:
@@ -228,7 +241,7 @@ def main():
     missing = []
     missing_known = []
     for bench in args.benches:
-        folder = os.path.join(args.build, "tests", bench, "coverage")
+        folder = os.path.join(folders[bench], "coverage")
         files = sorted(glob.glob(os.path.join(folder, "*.dat")))
         if not files:
             missing.append(f"{bench} (no data at all; run make test with COVERAGE=1)")
