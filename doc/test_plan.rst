@@ -839,16 +839,19 @@ bounded tasks reach.
 Coverage
 --------
 
-``make coverage`` builds every bench except ``model`` and ``tb_plant``
-again with Verilator line, branch and cover-property coverage in
-``build/coverage-build``, runs them as ``make test`` does, and merges the
-data of ``rtl/`` with ``verilator_coverage``. Each place in the source
+``make test`` builds every bench with Verilator line, branch and
+cover-property coverage, and ``make coverage`` merges the data of
+``rtl/`` that its runs of every bench except ``model`` and ``tb_plant``
+left, with ``verilator_coverage``. Each place in the source
 counts once, whatever the parameters of the module copies that reach it.
-The target fails below 90 % of lines or of branches, on a cover point of
+The target fails when that ``make test`` failed (a top-level test of
+``dv/tb_top/known_failures.txt`` is not counted, as in ``make test``), on
+a bench or top-level test that left no data, below 90 % of lines or of
+branches, on a cover point of
 ``dv/coverage/cover_points.txt`` that no run hit, on a module with logic
 that no bench reaches, and on an exclusion of ``dv/coverage/exclusions.txt``
 that has no reason or excludes nothing. Missed lines and branches are
-listed in ``build/coverage-build/coverage/gaps.txt``.
+listed in ``build/coverage/gaps.txt``.
 
 The exclusions are code that only simulation sees (assertions and their
 bookkeeping), empty default arms, three default arms of state registers
