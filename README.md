@@ -89,8 +89,14 @@ make lint test elab
 
 `make lint` runs Verilator `-Wall` and slang on each build that a file
 list `rtl/*.f` names on its `// top:` line. `make test` builds and runs
-every testbench, four at a time (`TEST_JOBS`), with coverage off, and ends
-with a count of passed and failed benches. A top-level test listed in
+every testbench, four at a time (`TEST_JOBS`), with Verilator line, branch
+and cover-property coverage on, and ends with a count of passed and failed
+benches. `tb_crossing` is the exception and builds without coverage,
+because its processes draw from one `$urandom` generator in an order that
+coverage changes, so with coverage it would run another random sequence.
+`make test COVERAGE=0` builds every bench without coverage, and its
+top-level runs take about a third of the time. A bench folder built with
+the other setting is built again from the start. A top-level test listed in
 `dv/tb_top/known_failures.txt` runs, and its failure is shown but not
 counted. The correlator bench runs its whole suite twice: `tb_corr` on the
 full configuration, and `tb_corr_reduced` on the reduced one that the
@@ -101,16 +107,23 @@ correlator's layout uses (16 channels and two commit entries,
 latch, a combinational loop, or an undriven or multiply driven net.
 
 CI also runs three more targets, each even when an earlier one failed.
-The proofs run beside the tests, and coverage and the mutants after them.
+On a machine with eight cores or more the proofs run beside the tests. On
+fewer cores they run after the coverage report, because beside the tests
+each proof would get about half a core and the longest one would pass its
+time-out. The mutants run last.
 
-- `make coverage` builds and runs the benches again with Verilator line,
-  branch and cover-property coverage on (`make test COVERAGE=1`) in a
-  folder of its own, `build/coverage-build`, whenever its data is missing
-  or older than the sources. It then reports line and branch coverage of
-  `rtl/` per unit and in total, and lists every missed line and branch in
-  `build/coverage-build/coverage/gaps.txt`. It fails below 90 % of either,
-  on a cover point of `dv/coverage/cover_points.txt` that no run hit, on a
-  module with logic that no bench reaches, and on an exclusion of
+- `make coverage` reports line and branch coverage of `rtl/` per unit and
+  in total from the data that `make test` left in `build/tests`, and lists
+  every missed line and branch in `build/coverage/gaps.txt`. It runs
+  `make test` first when a verdict is missing or older than the sources,
+  or when a bench was built without coverage, and it builds and runs
+  `tb_crossing` with coverage in `build/coverage-apart`. It fails when
+  that test run failed (a known failure of the top-level bench is shown
+  and not counted, as in `make test`), and names every failed bench and
+  test and every bench or top-level test that left no data. It also fails
+  below 90 % of lines or branches, on a cover point of
+  `dv/coverage/cover_points.txt` that no run hit, on a module with logic
+  that no bench reaches, and on an exclusion of
   `dv/coverage/exclusions.txt` without a reason or that excludes nothing.
 - `make formal FORMAL_OPEN=skip` runs the SymbiYosys proofs of the
   crossing, sample conservation and the scheduler, each task on its own
@@ -135,14 +148,25 @@ each test becomes a function of its own. Without that line Verilator
 inlines a task into its callers, and the test dispatch grows back into one
 very large function, so a new task needs the line too.
 
-| Build | Wall time on 8 cores | Largest compiler process | Whole build at its peak | Measured by |
-|---|---|---|---|---|
-| Top-level bench | 7.3 min at a load average of about 25 (10 min of CPU time) | 0.6 GB | 2.9 GB | `make build-tb_top` |
-| Top-level bench with coverage | 6.3 min at a load average of about 30 (12 min of CPU time) | 0.8 GB | 3.1 GB | `make build-tb_top COVERAGE=1`, the build that `make coverage` makes |
+Most of the time of `make test` goes into the top-level runs, and
+coverage makes them about 2.7 times as long. The table gives each part on
+two cores of the shared 8-core machine (`taskset`, so `nproc` is 2 and the
+bench builds with two compilers and runs two top-level tests at a time),
+one bench at a time, at a machine load average of 8 to 18 from other work.
 
-`make test` took 30 minutes at a machine load average of about 28, most
-of it the top-level tests, eight at a time, when there were 79 of them
-(86 now).
+| Part | Wall time | CPU time | Largest process | Measured by |
+|---|---|---|---|---|
+| Top-level bench, build without coverage | 110 s | 199 s | 0.57 GB | `make build-tb_top COVERAGE=0` |
+| Top-level bench, build with coverage | 226 s | 291 s | 0.79 GB | `make build-tb_top` |
+| The 86 top-level tests without coverage | 1,634 s | 2,512 s | 0.12 GB | the run of `make test-tb_top COVERAGE=0` |
+| The 86 top-level tests with coverage | 5,555 s | 6,758 s | 0.12 GB | the run of `make test-tb_top` |
+| The ten other benches, builds without coverage | 199 s | 272 s | 0.57 GB | `make build-<bench> COVERAGE=0` |
+| The ten other benches, builds with coverage | 226 s | 388 s | 0.58 GB | `make build-<bench>` |
+| The ten other benches, runs | 19 s without coverage, 29 s with it | the same | | the runs of `make test-<bench>` |
+
+The C++ of the top-level bench at `-O3` instead of `-O2` built in about
+the same time and did not run faster, with or without coverage (three runs
+of one test each way, within the spread of the shared machine).
 
 Outside CI:
 
