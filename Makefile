@@ -5,14 +5,16 @@
 # elab    Yosys elaboration of ELAB_LIST with top ELAB_TOP through read_slang,
 #         with the ASAP7 fakeram macros read as black boxes from FLOW_HOME.
 # test    Builds and runs every bench in BENCHES through the build and run
-#         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time.
+#         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time, with
+#         coverage on unless COVERAGE=0 (tb_crossing always without).
 #         build-<bench> and run-<bench> do one of them.
-# coverage  Line and branch coverage of rtl/ from a make test with
-#         coverage on, in its own build folder COVERAGE_BUILD, per unit and
-#         in total, with the exclusions of dv/coverage/exclusions.txt, and
-#         the cover points of dv/coverage/cover_points.txt. It fails below
-#         COVERAGE_MIN percent and runs that make test first when the data
-#         is missing or older than the sources.
+# coverage  Line and branch coverage of rtl/ from the data of make test,
+#         per unit and in total, with the exclusions of
+#         dv/coverage/exclusions.txt, and the cover points of
+#         dv/coverage/cover_points.txt, and tb_crossing's data from a run
+#         with coverage of its own. It fails when that make test failed, on
+#         missing data and below COVERAGE_MIN percent, and runs make test
+#         first when a verdict is missing or older than the sources.
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby, FORMAL_JOBS tasks at a time,
 #         and prints each task's result and run time. Every task has its own
