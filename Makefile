@@ -198,12 +198,14 @@ test-%: flags-%
 
 # Coverage reads the data that make test left in each bench's folder, and
 # runs make test first when a verdict is missing or older than the sources
-# or a bench was built without coverage. A failed verdict is not run again,
+# or a bench was built without coverage. The sources leave out the byte
+# code that Python writes beside dv/acq/acq_model.py in tb_fft's run, which
+# would otherwise be newer than the verdicts written before it. A failed verdict is not run again,
 # so in CI a failing test costs one run. The report still prints the
 # figures then, and the target fails with the benches and tests that failed.
 COVERAGE_BENCHES := $(filter-out model tb_plant,$(BENCHES))
 COVERAGE_SOURCES := Makefile $(shell find rtl dv -path dv/mutants -prune -o -path dv/coverage -prune -o \
-  -type f -print 2> /dev/null)
+  -name __pycache__ -prune -o -type f -print 2> /dev/null)
 
 # Each folder to check, and whether its bench is built with coverage
 COVERAGE_FOLDERS = $(foreach bench,$(BENCHES),$(abspath $(COVERAGE_BUILD))/tests/$(bench):$(if \

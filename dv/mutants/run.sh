@@ -117,7 +117,7 @@ for bench in $(cut -f6 "$rows" | cut -d: -f1 | sort -u); do
   result="$root/build/tests/$bench/result"
   if [ ! -f "$result" ] ||
       [ -n "$(find "$root/rtl" "$root/dv" "$root/Makefile" -path "$root/dv/mutants" -prune -o \
-        -path "$root/dv/coverage" -prune -o -newer "$result" -print -quit)" ]; then
+        -path "$root/dv/coverage" -prune -o -name __pycache__ -prune -o -newer "$result" -print -quit)" ]; then
     if ! make -C "$root" "build-$bench" > "$baseline_dir/$bench.build.log" 2>&1; then
       echo "baseline $bench: NOT BUILT (see $baseline_dir/$bench.build.log)"
       baseline_failed=$((baseline_failed + 1))
