@@ -5,14 +5,16 @@
 # elab    Yosys elaboration of ELAB_LIST with top ELAB_TOP through read_slang,
 #         with the ASAP7 fakeram macros read as black boxes from FLOW_HOME.
 # test    Builds and runs every bench in BENCHES through the build and run
-#         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time.
+#         targets of dv/<bench>/Makefile, TEST_JOBS benches at a time, with
+#         coverage on unless COVERAGE=0 (tb_crossing always without).
 #         build-<bench> and run-<bench> do one of them.
-# coverage  Line and branch coverage of rtl/ from a make test with
-#         coverage on, in its own build folder COVERAGE_BUILD, per unit and
-#         in total, with the exclusions of dv/coverage/exclusions.txt, and
-#         the cover points of dv/coverage/cover_points.txt. It fails below
-#         COVERAGE_MIN percent and runs that make test first when the data
-#         is missing or older than the sources.
+# coverage  Line and branch coverage of rtl/ from the data of make test,
+#         per unit and in total, with the exclusions of
+#         dv/coverage/exclusions.txt, and the cover points of
+#         dv/coverage/cover_points.txt, and tb_crossing's data from a run
+#         with coverage of its own. It fails when that make test failed, on
+#         missing data and below COVERAGE_MIN percent, and runs make test
+#         first when a verdict is missing or older than the sources.
 # mutants Applies the rows of dv/mutants/mutants.tsv (MUTANT_UNITS selects).
 # formal  Runs every task of every formal/*.sby, FORMAL_JOBS tasks at a time,
 #         and prints each task's result and run time. Every task has its own
@@ -99,13 +101,24 @@ BENCHES := tb_crossing tb_regs tb_prim tb_plant model tb_loop_arith tb_loop tb_c
 FORMAL := $(wildcard formal/*.sby)
 FORMAL_JOBS ?= 2
 
-# With COVERAGE=1 the benches are built with line, branch and
-# cover-property coverage. A bench built one way is not rebuilt the other
-# way by itself, so make coverage builds in a folder of its own.
-COVERAGE ?= 0
-COVERAGE_BUILD ?= $(BUILD_DIR)/coverage-build
-COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+# The benches are built with line, branch and cover-property coverage
+# unless COVERAGE=0, so make coverage reads the data of make test instead of
+# building and running every bench a second time. A bench folder built with
+# other flags is emptied first, because the bench makefiles do not rebuild
+# on a change of flags.
+COVERAGE ?= 1
+COVERAGE_BUILD ?= $(BUILD_DIR)
+COVERAGE_ON := --coverage-line --coverage-user
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),$(COVERAGE_ON))
 COVERAGE_MIN ?= 90
+
+# tb_crossing draws its stimulus from the one $urandom generator in several
+# processes, whose order changes with coverage on, so with coverage it runs
+# another random sequence. make test builds it without coverage, and make
+# coverage builds and runs it with coverage in a folder of its own.
+COVERAGE_APART := tb_crossing
+COVERAGE_APART_BUILD = $(COVERAGE_BUILD)/coverage-apart
+bench_flags = $(if $(filter $(1),$(COVERAGE_APART)),,$(COVERAGE_FLAGS))
 
 # The benches' C++ goes through ccache when it is installed. A mutant copy
 # shares the cache of the tree it was made from, and paths are hashed
@@ -174,14 +187,14 @@ test:
 	test $$failed -eq 0
 
 # The old coverage data goes on a line of its own, which make -n only prints
-test-%:
+test-%: flags-%
 	@rm -rf $(abspath $(BUILD_DIR))/tests/$*/coverage
 	@dir=$(abspath $(BUILD_DIR))/tests/$*; mkdir -p $$dir; \
-	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build \
+	if ! $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir COVERAGE_FLAGS="$(call bench_flags,$*)" build \
 	    > $$dir/build.log 2>&1; then \
 	  { echo "FAIL $* (build, see $$dir/build.log)"; tail -n 20 $$dir/build.log; } > $$dir/result; \
 	elif $(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$$dir SEED=$(SEED) \
-	    $(if $(COVERAGE_FLAGS),COVERAGE_DIR=$$dir/coverage) run > $$dir/run.log 2>&1 && \
+	    $(if $(call bench_flags,$*),COVERAGE_DIR=$$dir/coverage) run > $$dir/run.log 2>&1 && \
 	    grep -Eq '^(PASS|[0-9]+ passed, 0 failed)$$' $$dir/run.log; then \
 	  echo "PASS $*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/run.log | tail -n 1)" > $$dir/result; \
 	else \
@@ -189,29 +202,56 @@ test-%:
 	fi
 
 # Coverage reads the data that make test left in each bench's folder, and
-# runs make test first when a verdict is missing or older than the sources.
+# runs make test first when a verdict is missing or older than the sources
+# or a bench was built without coverage. The sources leave out the byte
+# code that Python writes beside dv/acq/acq_model.py in tb_fft's run, which
+# would otherwise be newer than the verdicts written before it. A failed verdict is not run again,
+# so in CI a failing test costs one run. The report still prints the
+# figures then, and the target fails with the benches and tests that failed.
 COVERAGE_BENCHES := $(filter-out model tb_plant,$(BENCHES))
 COVERAGE_SOURCES := Makefile $(shell find rtl dv -path dv/mutants -prune -o -path dv/coverage -prune -o \
-  -type f -print 2> /dev/null)
+  -name __pycache__ -prune -o -type f -print 2> /dev/null)
+
+# Each folder to check, and whether its bench is built with coverage
+COVERAGE_FOLDERS = $(foreach bench,$(BENCHES),$(abspath $(COVERAGE_BUILD))/tests/$(bench):$(if \
+  $(filter $(bench),$(COVERAGE_APART)),off,on))
+COVERAGE_APART_FOLDERS = $(foreach bench,$(COVERAGE_APART),$(abspath $(COVERAGE_APART_BUILD))/tests/$(bench):on)
 
 coverage:
-	@stale=0; \
-	for bench in $(COVERAGE_BENCHES); do \
-	  result=$(abspath $(COVERAGE_BUILD))/tests/$$bench/result; \
-	  if [ ! -f $$result ] || [ -n "$$(find $(COVERAGE_SOURCES) -newer $$result -print -quit)" ]; then \
-	    stale=1; \
-	  fi; \
-	done; \
-	if [ $$stale -eq 1 ]; then \
-	  $(MAKE) --no-print-directory test COVERAGE=1 BUILD_DIR=$(abspath $(COVERAGE_BUILD)) || true; \
-	fi
+	@failed=0; \
+	stale() { \
+	  for entry in "$$@"; do \
+	    folder=$${entry%%:*}; \
+	    built=off; [ -z "$$(cat $$folder/coverage_flags 2> /dev/null)" ] || built=on; \
+	    if [ ! -f $$folder/result ] || [ $$built != $${entry#*:} ] || \
+	        [ -n "$$(find $(COVERAGE_SOURCES) -newer $$folder/result -print -quit)" ]; then \
+	      return 0; \
+	    fi; \
+	  done; \
+	  return 1; \
+	}; \
+	if stale $(foreach entry,$(COVERAGE_FOLDERS),"$(entry)"); then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 BUILD_DIR=$(abspath $(COVERAGE_BUILD)) || failed=1; \
+	fi; \
+	if stale $(foreach entry,$(COVERAGE_APART_FOLDERS),"$(entry)"); then \
+	  $(MAKE) --no-print-directory $(addprefix test-,$(COVERAGE_APART)) COVERAGE=1 COVERAGE_APART= \
+	    BUILD_DIR=$(abspath $(COVERAGE_APART_BUILD)); \
+	fi; \
 	python3 dv/coverage/report.py --build $(abspath $(COVERAGE_BUILD)) --benches $(COVERAGE_BENCHES) \
-	  --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage
+	  --verdicts $(BENCHES) $(foreach bench,$(COVERAGE_APART),--apart $(bench)=$(abspath $(COVERAGE_APART_BUILD))) \
+	  --minimum $(COVERAGE_MIN) --out $(abspath $(COVERAGE_BUILD))/coverage || failed=1; \
+	test $$failed -eq 0
 
-build-%:
-	@mkdir -p $(BUILD_DIR)/tests/$*
+flags-%:
+	@dir=$(abspath $(BUILD_DIR))/tests/$*; \
+	if [ -d $$dir ] && [ "$$(cat $$dir/coverage_flags 2> /dev/null)" != "$(call bench_flags,$*)" ]; then \
+	  echo "$*: coverage flags changed, building again"; rm -rf $$dir; \
+	fi; \
+	mkdir -p $$dir; echo "$(call bench_flags,$*)" > $$dir/coverage_flags
+
+build-%: flags-%
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* \
-	  COVERAGE_FLAGS="$(COVERAGE_FLAGS)" build
+	  COVERAGE_FLAGS="$(call bench_flags,$*)" build
 
 # A run outside make test leaves its coverage data in coverage-run, apart
 # from the data that make coverage reads.
@@ -219,21 +259,25 @@ run-%:
 	$(MAKE) --no-print-directory -C dv/$* BUILD_DIR=$(abspath $(BUILD_DIR))/tests/$* SEED=$(SEED) \
 	  $(if $(PLUSARGS),PLUSARGS="$(PLUSARGS)") $(if $(TESTS),TESTS="$(TESTS)") run
 
+# The long runs outside CI build the top-level bench without coverage,
+# which makes its runs about three times as long.
+jitter cn0-sweep pull-in-sweep acq: COVERAGE = 0
+
 JITTER_TESTS := jitter $(foreach o,0 p3 m3 p12 m12 p8000.3 m8000.3,jitter_offset_$(o))
 
 jitter:
-	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory build-tb_top COVERAGE=$(COVERAGE)
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(JITTER_TESTS)"
 
 CN0_SWEEP := $(foreach p,1 2 4 5 10 20,cn0_sweep_$(p) cn0_sweep_$(p)d)
 PULL_IN_SWEEP := $(foreach o,2 3,$(foreach c,n z p,pull_in_sweep_$(o)$(c)))
 
 cn0-sweep:
-	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory build-tb_top COVERAGE=$(COVERAGE)
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(CN0_SWEEP)"
 
 pull-in-sweep:
-	$(MAKE) --no-print-directory build-tb_top
+	$(MAKE) --no-print-directory build-tb_top COVERAGE=$(COVERAGE)
 	$(MAKE) --no-print-directory run-tb_top TESTS="$(PULL_IN_SWEEP)"
 
 loop-model:
