@@ -158,8 +158,8 @@ one bench at a time, at a machine load average of 8 to 18 from other work.
 |---|---|---|---|---|
 | Top-level bench, build without coverage | 110 s | 199 s | 0.57 GB | `make build-tb_top COVERAGE=0` |
 | Top-level bench, build with coverage | 226 s | 291 s | 0.79 GB | `make build-tb_top` |
-| The 86 top-level tests without coverage | 1,634 s | 2,512 s | 0.12 GB | the run of `make test-tb_top COVERAGE=0` |
-| The 86 top-level tests with coverage | 5,555 s | 6,758 s | 0.12 GB | the run of `make test-tb_top` |
+| The top-level tests without coverage (86 at the time) | 1,634 s | 2,512 s | 0.12 GB | the run of `make test-tb_top COVERAGE=0` |
+| The top-level tests with coverage (86 at the time) | 5,555 s | 6,758 s | 0.12 GB | the run of `make test-tb_top` |
 | The ten other benches, builds without coverage | 199 s | 272 s | 0.57 GB | `make build-<bench> COVERAGE=0` |
 | The ten other benches, builds with coverage | 226 s | 388 s | 0.58 GB | `make build-<bench>` |
 | The ten other benches, runs | 19 s without coverage, 29 s with it | the same | | the runs of `make test-<bench>` |
@@ -200,9 +200,9 @@ Python 3 with NumPy.
 | The same with software loops, 60 % ready | 22.56 µs | within 50 µs | `make test` (tb_top `record_latency`) |
 | The same while snapshot dumps run back to back | 24.08 µs | within 50 µs | `make test` (tb_top `acq_dump_load`) |
 | The same with AXI ready at 10 % and snapshot dumps running | 28.50 µs in the block where all 64 channels dump and latch, 29.43 µs worst of 6 epochs | within 50 µs | `make test` (tb_top `acq_dump_slow_axi`) |
-| PLL phase jitter, 15 Hz loop, 45 dB-Hz | ratio 1.117 to theory (statistical error 1.6 %) | within 20 % | `make loop-model SEED=22` (the jitter run on the reference model, which every RTL test matches bit for bit); `make jitter` on the RTL gave 1.104 and a DLL of 1.196 with the previous block term of the dither (not rerun) |
+| PLL phase jitter, 15 Hz loop, 45 dB-Hz | ratio 1.117 to theory (statistical error 1.6 %) | within 20 % | `make loop-model SEED=22` (the jitter run on the reference model, which every RTL test matches bit for bit); `make jitter` on the RTL gives 1.117 and a DLL of 1.195 |
 | DLL code jitter, 1 Hz loop, half-chip spacing, 45 dB-Hz | ratio 1.193 (statistical error 3.7 %), and 1.189 on seed 1; seeds 2 and 3 read 1.105 and 1.222 with the previous block term (not rerun) | within 20 % | `make loop-model`, as above |
-| PLL phase jitter at carrier offsets of 0, +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, 45 dB-Hz | ratios 1.080, 1.130, 1.152, 1.160, 1.079, 1.098 and 1.082 (statistical error 1.5 to 1.6 % each) | within 20 % at every offset | `make loop-model SEED=22`; `make jitter` on the RTL gave 1.067, 1.134, 1.143, 1.146, 1.090, 1.106 and 1.104 with the previous block term (not rerun) |
+| PLL phase jitter at carrier offsets of 0, +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, 45 dB-Hz | ratios 1.080, 1.130, 1.152, 1.160, 1.079, 1.098 and 1.082 (statistical error 1.5 to 1.6 % each) | within 20 % at every offset | `make loop-model SEED=22`; `make jitter` on the RTL gives 1.080, 1.129, 1.152, 1.158, 1.079, 1.097 and 1.082 |
 | PLL and DLL jitter, short run on the current engine | ratio 1.002 (statistical error 10.0 %) and 0.821 (23.4 %) over 800 updates | within 20 % at full length | `make test` (tb_top `jitter_short`) |
 | PLL jitter at carrier offsets of 0, ±3 and ±12 Hz, short run, pooled over eight channels | ratio 1.093 (statistical error 3.3 %) over 8,000 updates | within 20 % | `make test` (tb_top `jitter_low_short`) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 284 and 297 ms (second order) and 991 and 307 ms (third order); after the switch to tracking the last measurement without the lock flag 0.8 to 68.8 ms after the switch, and the flag on every measurement from 250 ms on | lock within 1,000 ms and 2,500 ms, lock flag on every measurement from 250 ms after the switch (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
@@ -335,14 +335,17 @@ in `doc/test_plan.rst`.
   over the square root of four. For window lengths that the document's
   table does not list, the spread is scaled by the square root of the
   length ratio, which the document does not state.
-- Jitter with the dithered carrier table. `make jitter` on the RTL has
-  not been rerun since the block term of the dither changed. With the
-  previous term every full-length run passed: PLL 1.104 at the test's
-  Dopplers and 1.067, 1.134, 1.143, 1.146, 1.090, 1.106 and 1.104 at 0,
-  +3, -3, +12, -12, +8,000.3 and -8,000.3 Hz, DLL 1.196. On the model the
+- Jitter with the dithered carrier table. Every full-length RTL run of
+  `make jitter` passes: PLL 1.117 at the test's Dopplers and 1.080, 1.129,
+  1.152, 1.158, 1.079, 1.097 and 1.082 at 0, +3, -3, +12, -12, +8,000.3
+  and -8,000.3 Hz, DLL 1.195, within 0.002 of the model. On the model the
   DLL reads 1.193 times theory on seed 22 and 1.189 on seed 1, and read
-  1.222 on seed 3 with the previous term, against the bound of 1.2. The
-  offset runs print the DLL but do not check it. With all eight
+  1.222 on seed 3 with the previous term, against the bound of 1.2. Over
+  12 seeds with the previous term the DLL read 1.152 on average (standard
+  error 0.014, spread 0.050 between seeds), so a single full-length run
+  passes 1.2 about one time in six, and an exact replica in place of the
+  table read 1.094 (`make carrier-study`). The offset runs print the DLL
+  but do not check it. With all eight
   satellites at one carrier offset it reads 1.71, 1.12, 1.77 and 2.25 at
   +3, -3, +12 and -12 Hz on seed 22 (statistical errors of 5 to 15 %).
 - Pull-in after the switch to tracking: the pull-in sweep of `make
