@@ -198,15 +198,16 @@ codegen_phase  9,994   43.5  1,372  +582   +26    +730    +38    0    0         
 acq_product    8,435   12.6  4,714  +505   +38    +680    +7     0    0         157 min   pass
 ingest         18,741  41.6  3,511  +481   +43    +1,080  +8     0    0         113 min   pass
 corr_datapath  30,771  44.8  4,747  +323   +55    +657    +27    0    0         127 min   pass
+record         27,215  43.7  7,139  +520   +55    +1,068  +29    0    0         111 min   pass
 =============  ======  ====  =====  =====  =====  ======  =====  ===  ========  ========  ======
 
 These figures are from ``make pnr-<unit>`` and ``syn/pnr_summary.py``. The
 run time is the sum of the flow's step times. The timebase, the code NCO
 block and the acquisition product were laid out beside each other, beside
 ``make synth`` and with the testbench builds of the machine at a load
-average of 20 to 45 on eight cores, and the ingest and the correlator
-datapath block beside each other, ``make synth`` and test runs at a load
-of 7 to 20, so
+average of 20 to 45 on eight cores, and the ingest, the correlator
+datapath block and the record writer beside each other, ``make synth``
+and test runs at a load of 7 to 20, so
 their run times are several times those of a machine to themselves. The
 ingest's worst hold at the fast corner is 8.5 ps.
 
@@ -222,10 +223,9 @@ the flow's hold repair aimed at zero slack the routed wires take about
 synthesis and global routing aims 30 ps past zero. This is not a logic
 path that the RTL can shorten.
 
-The other units have not been laid out to the end. Their last runs, on an
-earlier version of the design, reached these steps before they were
-stopped to leave the machine to other runs. The setup figure is the worst
-slack of the flow's own report at the slow corner after the step reached,
+The host has not been laid out to the end. The table gives the step its
+last run reached. The setup figure is the worst slack of the flow's own
+report at the slow corner after clock tree synthesis in an earlier run,
 an estimate before detailed routing rather than a figure of
 ``syn/pnr_timing.tcl``.
 
@@ -233,13 +233,14 @@ an estimate before detailed routing rather than a figure of
 Unit             Cells   Step reached                         Setup, flow
                                                               estimate
 ===============  ======  ===================================  ============
-record           27,215  global routing                       +529 ps
-host             33,719  clock tree synthesis                 +622 ps
+host             33,719  detailed routing, killed by the       +622 ps
+                         memory limit at 20 % of the first
+                         pass (13.9 GB)
 ===============  ======  ===================================  ============
 
-The record writer and the host were laid out on an earlier design and
-stopped before detailed routing to leave the machine to other runs. The
-loop engine (47,217 cells) has not been started, and the FFT block
+The host's run on the present design reached detailed routing with no
+violation and was killed by the machine's memory limit at 13.9 GB, beside
+three other flow runs. The loop engine (47,217 cells) has not been started, and the FFT block
 (``acq_fft``, 62,188 cells) needs about 18 GB and must run alone on the
 machine. The correlator datapath's detailed routing used up to 10 GB and
 the ingest's 6 GB.

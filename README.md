@@ -241,6 +241,7 @@ laid out to the end.
 | acq_product, with a 30 ps hold repair margin | 8,435 | 4,714 µm² | 12.6 % | +505 ps | +38 ps | +680 ps | +7 ps | 0 | 0 | 157 min |
 | ingest, with its crossing | 18,741 | 3,511 µm² | 41.6 % | +481 ps | +43 ps | +1,080 ps | +8 ps | 0 | 0 | 113 min |
 | corr_datapath (correlator carrier NCO, wipe-off and accumulators) | 30,771 | 4,747 µm² | 44.8 % | +323 ps | +55 ps | +657 ps | +27 ps | 0 | 0 | 127 min |
+| record writer | 27,215 | 7,139 µm² | 43.7 % | +520 ps | +55 ps | +1,068 ps | +29 ps | 0 | 0 | 111 min |
 
 Every record of every test is compared bit for bit with the reference
 model, and every acquisition result with the NumPy model. The test plan is
@@ -463,9 +464,9 @@ in `doc/test_plan.rst`.
   `make formal FORMAL_OPEN=skip`, which prints the task as open. The 21
   ingest cycles reach the reuse of a ring slot but not a full event queue,
   which rests on the queue's assertion in simulation.
-- `make pnr` has laid out the timebase, the ingest, the code NCO block,
-  the correlator datapath block and the acquisition product block, each
-  passing at both corners. The
+- `make pnr` has laid out the timebase, the ingest, the record writer,
+  the code NCO block, the correlator datapath block and the acquisition
+  product block, each passing at both corners. The
   acquisition product passes with +7 ps of hold at the fast corner, after
   a first run missed hold by 9.7 ps on its spectrum RAM inputs and the
   flow's hold repair was given a 30 ps margin, and the ingest with +8 ps
