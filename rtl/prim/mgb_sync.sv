@@ -69,12 +69,12 @@ module mgb_sync #(
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(q_o));
-`ifndef MGB_SYNC_LATE_CAPTURE
-  // Latency of exactly Stages edges
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |-> ##Stages q_o == $past(
-      d_i, Stages
+  // Latency of exactly Stages edges. It is checked from the first stage,
+  // because an asynchronous d_i that changes in the time step of an edge
+  // may be taken by the flop and not by the assertion's sampled value.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |-> ##(Stages - 1) q_o == $past(
+      stage_q[0], Stages - 1
   ));
-`endif
 `endif
 
 endmodule
