@@ -72,8 +72,10 @@ module mgb_sync #(
   // Latency of exactly Stages edges. It is checked from the first stage,
   // because an asynchronous d_i that changes in the time step of an edge
   // may be taken by the flop and not by the assertion's sampled value.
+  logic [Width-1:0] first_q;
+  assign first_q = stage_q[0];
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |-> ##(Stages - 1) q_o == $past(
-      stage_q[0], Stages - 1
+      first_q, Stages - 1
   ));
 `endif
 
