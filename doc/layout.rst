@@ -258,8 +258,7 @@ and ``pulse_o``) to be known on each of the next 200 core clock edges. It
 then reads ``ID`` and writes and reads back ``IRQ_ENABLE`` through the
 AXI4-Lite port. On the netlist of ``make synth`` above it passes, with the
 control outputs known on all 200 edges and both register values as the
-register map gives them (4 minutes, 5.8 GB at most, on the shared
-machine).
+register map gives them (3 minutes on the shared machine).
 
 Top-level test on the netlist
 -----------------------------
@@ -304,10 +303,11 @@ synth``, with the RVT cell models and the fakeram port models, in Verilator
 (``NETLIST_SIMULATOR=icarus`` builds it in Icarus). Icarus is too slow for
 it: on the record writer's netlist alone (27,215 cells) it needed 17 ms of
 CPU per core cycle with the inputs held, so the 23,000 cycles of the test
-on the 502,494-cell netlist would take hours. Verilator runs the cells'
+on the 505,091-cell netlist would take hours. Verilator runs the cells'
 flops as Icarus does (checked on the DFF cells), but being two-state it
 starts the netlist from random values, so the start from unknown values
-stays with ``make netlist-sim``. The test has not yet run on the netlist.
-Its Verilator build on the netlist above was stopped after 15 minutes of
-elaboration (5.4 GB), before any C++ was written, to free the machine.
+stays with ``make netlist-sim``. The test has not yet run on a netlist.
+Its Verilator build on the netlist of an earlier run, with three jobs,
+was still in Verilator after 35 minutes (5.4 GB) and was stopped when a
+change of the dither made that netlist out of date.
 

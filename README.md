@@ -492,7 +492,9 @@ in `doc/test_plan.rst`.
   after reset. The top-level netlist test
   (`make netlist-test`) passes on the RTL (`make netlist-test-rtl`) but has
   not yet run on a netlist: Icarus is too slow on the full netlist, and
-  its Verilator build was stopped in elaboration to free the machine.
+  its Verilator build of an earlier netlist was still in Verilator after
+  35 minutes (5.4 GB) when it was stopped because that netlist was out of
+  date.
 - Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a
   mutant of another elaboration check would build there.
 - `.ci/run` took 87.5 minutes on a clean clone with an empty HOME on an
