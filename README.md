@@ -108,9 +108,9 @@ latch, a combinational loop, or an undriven or multiply driven net.
 
 CI also runs three more targets, each even when an earlier one failed.
 On a machine with eight cores or more the proofs run beside the tests. On
-fewer cores they run after the coverage report, because beside the tests
-each proof would get about half a core and the longest one would pass its
-time-out. The mutants run last.
+fewer cores they run after the coverage report, because the tests keep
+every core busy, so beside them the proofs would make the test step longer
+and the whole run no shorter. The mutants run last.
 
 - `make coverage` reports line and branch coverage of `rtl/` per unit and
   in total from the data that `make test` left in `build/tests`, and lists
@@ -168,6 +168,15 @@ The C++ of the top-level bench at `-O3` instead of `-O2` built in about
 the same time and did not run faster, with or without coverage (three runs
 of one test each way, within the spread of the shared machine).
 
+`.ci/run` on a clean clone on two cores of the same machine took 5,773 s:
+`make lint test elab` 3,899 s, `make coverage` 54 s (the report and the
+coverage run of `tb_crossing`), `make formal FORMAL_OPEN=skip` 346 s after
+them and `make mutants` 1,473 s. Before `make test` ran with coverage, the
+same parts on two cores took 2,032 s for `make lint test elab` and 988 s
+for `make mutants`, and the second build and run of every bench for `make
+coverage` took about 6,000 s (the rows with coverage in the table). The
+mutants now take longer because their top-level runs have coverage on.
+
 Outside CI:
 
 | Target | What it runs |
@@ -223,10 +232,8 @@ Python 3 with NumPy.
 `doc/layout.rst` lists every synthesis endpoint under 300 ps. The
 acquisition figures of `make acq` come from a run on the ranking stage
 that has since been removed, with the loop engine as it was before its
-changes. The coverage figures come from the runs of one
-`make test` with coverage on, read by the report of `make coverage`, in
-`.ci/run` on a clean clone, where `jitter_low_short` was stopped by hand
-before its end, so its data is not in them.
+changes. The coverage figures come from `make coverage` in `.ci/run` on
+a clean clone, from the data of every run of its `make test`.
 
 Layout, from `make pnr-<unit>` (`doc/layout.rst`), at 480 MHz for
 `clk_i`, with setup and hold at the slow (WC) and fast (BC) corners. The
@@ -497,12 +504,11 @@ in `doc/test_plan.rst`.
   date.
 - Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a
   mutant of another elaboration check would build there.
-- `.ci/run` took 87.5 minutes on a clean clone with an empty HOME on an
-  8-core machine that three layouts, a synthesis and other test runs
-  shared at a load average of 15 to 45, against the half hour aimed at:
-  `make lint test elab` 31.9 minutes (aim ten minutes), with the proofs
-  beside it (27.3 minutes), then `make coverage` 41.5 minutes, because it
-  builds and runs every bench again with coverage on, and `make mutants`
-  13.6 minutes. In that run `make mutants` failed on row 13 alone, whose
-  line the runner could no longer find; the row now names its moved line,
-  and `make mutants MUTANT_UNITS=timebase` kills rows 13 to 15.
+- CI time on two cores misses both aims. `.ci/run` took 96 minutes
+  (aim half an hour) and `make lint test elab` 65 minutes (aim ten
+  minutes) on two cores of a shared machine ("Building and testing"). The
+  86 top-level runs alone take 6,758 s of CPU time with coverage, so at
+  least 56 minutes on two cores, and 2,512 s without it. Without
+  shortening tests the test step cannot come near ten minutes on two
+  cores, with coverage or without it. In that run every step passed, and
+  `make mutants` killed all 28 rows that run (two are waived).
