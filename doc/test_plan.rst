@@ -1277,8 +1277,8 @@ functions are written with one exit (a result variable and one ``return``
 at the end). Verilator 5.052 counts no line of a function that returns
 from inside an arm, and such a line shows as missed.
 
-On the current design ``make coverage`` gives 99.4 % of lines (5,696 of
-5,730) and 97.6 % of branches (2,030 of 2,080) of ``rtl/``, from 87 runs
+On the current design ``make coverage`` gives 99.4 % of lines (5,728 of
+5,765) and 97.6 % of branches (2,041 of 2,092) of ``rtl/``, from 98 runs
 of 9 benches, with every one of the 25 cover points hit. By unit, lines
 are 98.4 % or more and branches 94.7 % or more (the host's branches are
 the lowest, 161 of 170). ``acq_capture_restart`` hits

@@ -223,8 +223,8 @@ Python 3 with NumPy.
 | Tracking while a 32-code search runs, 64 channels at 40.96 Msps | no block lost in 2,174 blocks, 1,808 of them (22.6 ms) during the search, before the ranking stage (not rerun) | none lost over 20 ms | `make acq` (`acq_throughput` with 32 codes) |
 | Fixed-point loss of the acquisition chain against floating point | 0.073 dB (standard error 0.005 dB) | under 0.3 dB | `make acq-model` |
 | Sample crossing latency at 40.96 Msps | 3 word periods plus 3 to 5 core cycles (285 to 287 core cycles) | fixed | `make test` (tb_crossing) |
-| Coverage of `rtl/`, lines and branches | 99.4 % (5,726 of 5,763) and 97.6 % (2,041 of 2,092), 25 of 25 cover points hit, every line inside functions counted | 90 % each, every cover point | `make coverage` |
-| Formal proofs | crossing unbounded (141 s), bounded check 3 s, cover 124 s, the writer running by word 0 when the core side was released first (10 s) and its cover 41 s; conservation at 21 cycles (53 s, and 268 s for the `reported` task), cover 17 s; scheduler visits at 44 cycles (740 s), cover 88 s, the progress harness's helper invariants by k-induction (12 s); the per-block progress bound not proved (time-out at 300 s); 904 s in all with two jobs at a load of about 15 | every task passes | `make formal` |
+| Coverage of `rtl/`, lines and branches | 99.4 % (5,728 of 5,765) and 97.6 % (2,041 of 2,092), 25 of 25 cover points hit, every line inside functions counted, from 98 runs of 9 benches | 90 % each, every cover point | `make coverage` in `.ci/run` on a clean clone |
+| Formal proofs | crossing unbounded (107 s), bounded check 2 s, cover 157 s, the writer running by word 0 when the core side was released first (6 s) and its cover 38 s; conservation at 21 cycles (107 s, and 209 s for the `reported` task), cover 46 s; scheduler visits at 44 cycles (679 s), cover 129 s, the progress harness's helper invariants by k-induction (11 s); the per-block progress bound not proved (listed open, not run); 766 s in all with two jobs beside `make lint test elab` | every task passes | `make formal FORMAL_OPEN=skip` in `.ci/run` on a clean clone |
 | Synthesis, full size, slow corner, before placement | 505,091 cells, 109,506 µm², 20 macros, 48 min and 2.7 GB | | `make synth` |
 | Worst setup slack, `clk_i` at 2.083 ns | +158 ps (ingest event queue), 21 endpoints under 300 ps | 0 or more | `make synth` |
 | Worst setup slack, `fe_clk_i` at 24.414 ns | +15,307 ps | 0 or more | `make synth` |
