@@ -504,7 +504,12 @@ in `doc/test_plan.rst`.
   date.
 - Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a
   mutant of another elaboration check would build there.
-- CI time on two cores misses both aims. `.ci/run` took 96 minutes
+- CI time misses both aims. `.ci/run` on a clean clone of the final
+  design with an empty HOME took 2,265 s (37.8 minutes) on the shared
+  8-core machine at a load average of about 11: `make lint test elab`
+  1,701 s with the proofs beside it (766 s), `make coverage` 42 s and
+  `make mutants` 521 s (28 killed, two waived). On two cores it misses
+  them further: `.ci/run` took 96 minutes
   (aim half an hour) and `make lint test elab` 65 minutes (aim ten
   minutes) on two cores of a shared machine ("Building and testing"). The
   86 top-level runs alone take 6,758 s of CPU time with coverage, so at
