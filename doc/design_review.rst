@@ -464,10 +464,10 @@ row says it is fixed.
        largest value of 3 or less with ``2^e L <= 8`` (256 updates at
        1 ms for ``w = 5``). Profiles without it keep ``2^w``, so that a
        window still fits in a 100 ms outage there.
-     - Fixed. ``make cn0-study``: 30 dB-Hz at 1 ms reads -0.18 dB with
-       a spread of 1.94 dB (4 of 2,000 windows read 0, as the
-       specification states), and every entry from 30 to 50 dB-Hz and
-       1 to 20 ms has a stated bias and spread. ``tb_loop`` test
+     - Fixed. ``make cn0-study CN0_ARGS=--floor``: 30 dB-Hz at 1 ms
+       reads -0.18 dB with a spread of 1.94 dB (4 of 2,000 windows read
+       0, as the specification states), and every entry from 30 to
+       50 dB-Hz and 1 to 20 ms has a stated bias and spread. ``tb_loop`` test
        ``cn0_windows`` (1 ms, 30 dB-Hz) and ``make loop-model``.
    * - P4
      - The example tracking profile's code-lock threshold of 30 dB-Hz

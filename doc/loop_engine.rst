@@ -525,8 +525,8 @@ B     0     2183  730   315   148   72    35    17    9     4     2
 ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====  ====
 
 **Accuracy.** The error of one window's estimate, from ``make
-cn0-study`` (2,000 windows for each entry, ``cn0_window = 5`` with
-``cn0_extend`` set, prompts
+cn0-study CN0_ARGS=--floor`` (2,000 windows for each entry,
+``cn0_window = 5`` with ``cn0_extend`` set, prompts
 with the specified arithmetic including the CORDIC, bit-aligned
 integrations, each length at its tap shift of 0, 1, 2, 3, 4 and 5, and no
 phase error), as bias and standard deviation in dB. For windows of
@@ -560,11 +560,13 @@ windows for each entry):
 At tap shift 5 a one-period envelope is only about 200 LSB above the noise
 at 30 dB-Hz, where the CORDIC's truncation is a larger part of it, hence
 the +0.29 dB. The spread falls as ``1 / sqrt(W)`` where the prompt is well
-above the noise. At 30 dB-Hz a window of 256 one-period updates cannot
-always tell the signal from noise: the study's 1 ms entry has 4 windows at
-0 in 2,000, and the search table 22 in its 10,000 windows at 30 dB-Hz.
-The other windows lie from -6.0 to +4.0 spreads about their bias at
-30 dB-Hz, and from -4.0 to +4.6 spreads from 35 dB-Hz up, in both tables.
+above the noise. At 30 dB-Hz a window of one-period updates cannot
+always tell the signal from noise, and it then reads 0 (``Q < 320``). The
+1 ms entry has 4 windows at 0 in 2,000 and the search table 17 in its
+10,000 at 30 dB-Hz, and no other entry has any. Both tables count them in
+their bias and spread. The other windows lie from -6.0 to +4.0 spreads
+about their bias at 30 dB-Hz, and from -4.0 to +4.6 spreads from 35 dB-Hz
+up, in both tables.
 With noise alone (``make cn0-study CN0_ARGS=--floor``), 0.4% of the
 windows reach 30 dB-Hz at 1 ms (8 of 2,000) and none reaches 32 dB-Hz,
 and from 2 ms on none reaches 30 dB-Hz. A residual phase error does not
@@ -574,20 +576,33 @@ does count as noise, so a test states the wander its prompt has.
 **Bound.** The C/N0 of the prompt is the signal's C/N0 less the
 correlator's losses, which are the carrier table's loss for a prompt
 (specification, "Carrier NCO"), the sample quantization and the code
-offset of the prompt. Against it, the mean of ``K`` windows is within
+offset of the prompt. A window that reads 0 says only that it could not
+tell the signal from noise, so it is left out of a mean. Against the
+prompt's C/N0, the mean of ``K`` windows that do not read 0 is within
 0.3 dB (0.6 dB at 30 dB-Hz) plus three times the spread of the tables
-over ``sqrt(K)``, for every entry of both tables,
-``cn0_window = 5`` and ``cn0_extend`` set, with 3,845 LSB of noise per
-component of a 1 ms integration before the tap shift, the level of the
-study. At lower levels the truncation of the CORDIC weighs more on the
-one-period windows of the edge search at tap shift 5, which then read
-higher than their table. A single window lies within its bias in the
-table less 4.5 times its spread and plus five times it from 35 dB-Hz up,
-and less 6.5 times and plus five times at 30 dB-Hz, where about 0.2% of
-the windows of one-period integrations read 0 as well. The first estimate of a channel
-with ``N > 1`` comes from its edge-search window, if the search lasts for
-one window (256 ms for ``w = 5``), and otherwise one ``N``-period window
-after sync.
+over ``sqrt(K)``, for every entry of both tables, ``cn0_window = 5`` and
+``cn0_extend`` set, with 3,845 LSB of noise per component of a 1 ms
+integration before the tap shift, the level of the study. Three spreads
+over ``sqrt(K)`` are three standard errors of the mean, so a mean can
+still fall outside by chance, rarely. At lower levels the truncation of
+the CORDIC weighs more on the one-period windows of the edge search at
+tap shift 5, which then read higher than their table. A single window
+that does not read 0 lies within its bias in the table less 4.5 times its
+spread and plus five times it from 35 dB-Hz up, and less 6.5 times and
+plus five times at 30 dB-Hz.
+
+Counted in a mean, one window at 0 among ``K`` at 30 dB-Hz would lower it
+by about ``30 / K`` dB (6 dB for five windows), far past the bound. While
+the carrier is tracked, such windows come from one-period integrations
+near 30 dB-Hz, and their share rises quickly as the prompt falls. At a
+prompt of 30 dB-Hz the study finds 0.2 % of them at 0 (21 of 12,000,
+above). In the hardware loops of the C/N0 sweep of ``make loop-model``,
+where the 30 dB-Hz satellite gives a prompt of 28.96 to 29.20 dB-Hz, 9 of
+its 958 windows with ``N = 1`` read 0 (0.9 %) over ``SEED`` 1 to 40.
+
+The first estimate of a channel with ``N > 1`` comes from its
+edge-search window, if the search lasts for one window (256 ms for
+``w = 5``), and otherwise one ``N``-period window after sync.
 
 Bit synchronization and data bits
 ---------------------------------

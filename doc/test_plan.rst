@@ -174,7 +174,9 @@ cn0_windows          C/N0 windows with ``cn0_extend``: ``N = 20`` at tap
                      shift 5 and 50 dB-Hz (mean and spread of 8 windows),
                      ``N = 1`` at 30 dB-Hz, and ``N = 4`` with a long edge
                      search, whose first estimates come from one-period
-                     windows; every window within the specification's range
+                     windows; every window within four spreads of its bias
+                     in the loop engine specification's tables, and the
+                     mean within its bound, a window at 0 counted in both
 random_seed1..3      random channels, profiles, visit kinds, gaps and
                      backpressure
 ===================  =========================================================
@@ -566,7 +568,8 @@ jitter_low_short       eight satellites at carrier offsets of 0, +3, -3, +12,
                        measured: pooled PLL jitter within 20 % of theory
 cn0_short              one channel each at 30, 35, 40, 45 and 50 dB-Hz with 2,
                        10, 5, 4 and 1 periods, static and dynamic Doppler
-                       alternating, against the C/N0 bound below
+                       alternating, with the checks of ``make cn0-sweep``
+                       (below) and one window asked for
 realign_four,          every offset of the first boundary from the bit edges
 realign_five           with 4 and 5 periods: a realigning command, no bit
                        edge inside an integration after sync, data bits
@@ -581,13 +584,16 @@ closes where the reported value changes) and compares their mean with the
 C/N0 of the prompt. That is the front-end model's C/N0 for the satellite
 less the carrier table's 0.39 dB, the quantization's 0.050 dB, the other
 satellites' power added to the noise and the code offset's
-``20 log10(1 - |tau|)`` over the measurements inside each window. The mean error must lie
-within the loop engine specification's bias bound (0.5 dB, 0.6 dB at
-30 dB-Hz) plus three times the table's spread over ``sqrt(4)``. The
-integration time comes from the spacing of the channel's last two valid
-dumps. For a window of ``W`` updates other than 32 the spread is scaled by
-``sqrt(32 / W)`` and the bias bound is kept, which the specification does
-not state for such windows. Fewer than four windows fail the check.
+``20 log10(1 - |tau|)`` over the measurements inside each window. The
+limit is the bound of the loop engine specification ("C/N0 estimate",
+"Bound"), with the windows' spreads combined as the root of their summed
+squares over the window count. The integration time comes from the
+spacing of the channel's last two valid dumps. The check departs from the
+bound in two ways. It averages all four windows, so a window that reads 0
+is counted, where the bound leaves it out, and fails the check. For a
+window of ``W`` updates the spread of its table entry is scaled by the
+root of that entry's window length over ``W``, which the specification
+does not state. Fewer than four windows fail the check.
 
 Hardware-loop sweeps
 --------------------
@@ -595,13 +601,14 @@ Hardware-loop sweeps
 ``make cn0-sweep`` runs ``cn0_sweep_<N>`` (static Doppler) and
 ``cn0_sweep_<N>d`` (a Doppler ramp of 6 Hz/s, third-order PLL) for
 ``N`` of 1, 2, 4, 5, 10 and 20 periods, each with five channels at 30, 35,
-40, 45 and 50 dB-Hz and data bits. After 200 ms of settling every window of
-32 updates is compared with the prompt's C/N0 as above. The mean over the
-``K`` windows (at least the 8 asked for) must lie within the bias bound
-plus three spreads over ``sqrt(K)``, and every window within its bias in
-the table less four spreads and plus five. At 30 dB-Hz and 1 ms the case is
-only reported, because the specification gives no bound there. Every
-record is compared with the reference model bit for bit.
+40, 45 and 50 dB-Hz and data bits, ``cn0_window = 5`` and ``cn0_extend``
+set. After 200 ms of settling every window is compared with the prompt's
+C/N0 as above, and a case must close the 8 windows asked for. The mean
+over its ``K`` windows must meet the bound of the loop engine
+specification, and every window that does not read 0 its single-window
+range there. The mean counts every window, so a window at 0 fails it,
+where the bound leaves such a window out. Every record is compared with
+the reference model bit for bit.
 
 ``make pull-in-sweep`` runs ``pull_in_sweep_<o><c>`` for the second- and
 third-order PLL (``o`` 2 or 3) and a code start of -0.5, 0 and +0.5 chip

@@ -5,7 +5,8 @@
 // time. The C/N0 sweep runs C/A channels on bit-aligned N-period
 // integrations with edge search at 30 to 50 dB-Hz, static or dynamic
 // Doppler, and checks every window of a cn0_window of 5 against the bound of the
-// loop engine specification ("C/N0 estimate", "Bound"). The pull-in sweep
+// loop engine specification ("C/N0 estimate", "Bound"), except that the mean
+// counts a window at 0, which the bound leaves out. The pull-in sweep
 // starts channels from -250 to +250 Hz and a code error, switches them to
 // the tracking profile 100 ms into a lasting PLL lock and checks the bound
 // of the specification's "Pull-in" paragraph and the tracking after it. The

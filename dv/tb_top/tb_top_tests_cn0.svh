@@ -189,12 +189,11 @@ function automatic int cn0_column(real cn0);
   return k < 0 ? 0 : (k > 4 ? 4 : k);
 endfunction
 
-// The bound of the specification: the mean of K windows within 0.3 dB of
-// the prompt's C/N0 (0.6 dB at 30 dB-Hz) plus three times the tables'
-// spread over sqrt(K), taken here as three times the root of the sum of
-// the windows' squared spreads over K, and every window within its bias
-// in its table less four spreads and plus five. An edge-search window
-// takes the search table. A case must close the K windows it asked for.
+// The loop engine specification's bound and single-window range, with the
+// windows' spreads combined as the root of their summed squares over K.
+// The mean counts a window at 0, which the bound leaves out, so such a
+// window fails the case. An edge-search window takes the search table. A
+// case must close the windows it asked for.
 function automatic void check_cn0_results(int windows);
   foreach (cn0_results[r]) begin
     cn0_result_t res = cn0_results[r];

@@ -551,9 +551,10 @@ endfunction
 // Mean error of the last StatusWindows C/N0 windows of a channel against
 // the prompt's C/N0, within the specification's bias bound plus three
 // times the root of the windows' summed squared spreads over K. A window
-// closes where the reported value changes, and it is an edge-search window
-// (one-period integrations) when the channel integrates more than one
-// period and has not reported bit sync there. The code offset is taken
+// at 0 counts in the mean, where the specification's bound leaves it out.
+// A window closes where the reported value changes, and it is an
+// edge-search window (one-period integrations) when the channel integrates
+// more than one period and has not reported bit sync there. The code offset is taken
 // over the integrations of each window. The integration length comes from
 // the spacing of the channel's last dumps. The tables hold windows of
 // 2^(5 + e) updates (cn0_window 5 with cn0_extend set), and the profiles

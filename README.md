@@ -216,7 +216,7 @@ Python 3 with NumPy.
 | PLL jitter at carrier offsets of 0, ±3 and ±12 Hz, short run, pooled over eight channels | ratio 1.093 (statistical error 3.3 %) over 8,000 updates | within 20 % | `make test` (tb_top `jitter_low_short`) |
 | Pull-in from ±250 Hz and ±0.5 chip with data bits at 40 dB-Hz | PLL lock in 284 and 297 ms (second order) and 991 and 307 ms (third order); after the switch to tracking the last measurement without the lock flag 0.8 to 68.8 ms after the switch, and the flag on every measurement from 250 ms on | lock within 1,000 ms and 2,500 ms, lock flag on every measurement from 250 ms after the switch (loop engine document) | `make test` (tb_top `pull_in_sweep_short`) |
 | The same over the full grid of starts, with the lock flag and bit sync after the switch to tracking | 29 of 30 runs of seed 22 within their bounds: PLL lock in 32 to 349 ms (second order) and 23 to 1,072 ms (third order), the last measurement without the lock flag 15 ms (second order) and 177 ms (third order) after the switch, bit sync 149 to 507 ms after it; the third-order run from +250 Hz and -0.5 chip reaches bit sync 507 ms after the switch, past the sweep's 500 ms | lock within 1,000 ms and 2,500 ms, lock again within 250 ms, bit sync at the eighth data-bit change counted in lock, with no time bound (loop engine document) | `make loop-model SEED=22` |
-| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 58 of 60 cases within the bound; 1 ms with static Doppler at 30 dB-Hz reads -2.43 dB against its bound of 2.28 dB, and 20 ms with dynamic Doppler at 35 dB-Hz closes no window, its carrier loop never locking | the loop engine document's bound, every case | `make loop-model SEED=22` |
+| C/N0 estimate, 30 to 50 dB-Hz, 1 to 20 ms, static and dynamic Doppler, `cn0_window = 5` with `cn0_extend` | 59 of 60 cases within the bound; 20 ms with dynamic Doppler at 35 dB-Hz closes no window, its carrier loop never locking. The sweep's own check also fails 1 ms with static Doppler at 30 dB-Hz (-2.43 dB against 2.28 dB) because it counts the case's one window at 0, and its other eleven windows read +0.01 dB against 2.35 dB | the loop engine document's bound, every case | `make loop-model SEED=22` |
 | Standard search, 32 codes, 41 bins of 500 Hz, four 1 ms blocks | 10,820,169 cycles (22.54 ms at 480 MHz) from the snapshot's last sample to the interrupt, on the ranking stage that was later removed (not rerun, see the known issues) | within 30 ms | `make acq` (`acq_cycles` with 32 codes) |
 | Detection at 40 dB-Hz, correct cell and bin within one | 96 of 100 seeded trials (misses 1, 20, 27 and 78), all bit-exact against the NumPy model, on the ranking stage that was later removed (not rerun); the modeled rate with cell values is 96.65 % (standard error 0.28 %) | at least 95 | `make acq` (`acq_detect`), `make acq-peaks` |
 | Modeled detection at 40 dB-Hz, cell values | 96.65 % (standard error 0.28 %) on 4,000 held-out trials (seeds 201 to 204) | at least 98 % | `make acq-peaks ACQ_SEED=201 ACQ_SEEDS=4 ACQ_TRIALS=1000` (acquisition document) |
@@ -305,10 +305,10 @@ in `doc/test_plan.rst`.
   `dv/tb_top/known_failures.txt`: channel 3 (45 dB-Hz, 4 ms) reads a mean
   C/N0 error of -1.77 dB over 4 windows against its bound of 1.49 dB.
   Channel 0 (30 dB-Hz, 2 ms, dynamic Doppler) closes no C/N0 window of the
-  one the test asks for, where the carrier table's loss of 0.39 dB is the
-  likely cause, as in the 30 dB-Hz cases of `make loop-model` below. The
-  other three channels are within their bounds. Channel 3's satellite lies
-  exactly 4 kHz from the 50 dB-Hz one, where the C/A cross-correlation
+  one the test asks for. In the C/N0 sweep of `make loop-model`, 2 ms at
+  30 dB-Hz closes fewer than its 8 windows on 72 of 80 runs (item below),
+  and the cause is not traced. The other three channels are within their
+  bounds. Channel 3's satellite lies exactly 4 kHz from the 50 dB-Hz one, where the C/A cross-correlation
   does not average out. The estimate counts it as noise, while the test's
   truth counts the other satellites as white noise. On the reference model
   the same case reads -1.14 dB, and +0.14 dB with the strong satellite
@@ -323,26 +323,34 @@ in `doc/test_plan.rst`.
   transient of about 2.6 rad is past the Costas range, so the sweep's
   profile needs a change before it says anything of the engine. The other
   sweep tests and `make pull-in-sweep` were not run at the top level; the
-  full grids come from `make loop-model`, where on seed 22 58 of 60 C/N0
-  cases meet the bound and 59 of 60 pull-in cases pass (see the pull-in
-  item below). Of the two C/N0 cases, 20 ms with dynamic Doppler at
-  35 dB-Hz is the same ramp case. The other, 1 ms with static Doppler at
-  30 dB-Hz, reads -2.43 dB against its bound of 2.28 dB because one of its
-  twelve windows falls outside. On seed 1 every case passes except 5 ms
-  with dynamic Doppler at 30 dB-Hz, which reads -6.02 dB against 2.91 dB
-  with one of its seven windows outside. The 30 dB-Hz cases that fail
-  change from one block term of the dither to another. With the previous
-  term, seed 22 failed 4 ms with dynamic Doppler at 30 dB-Hz instead
-  (-2.69 dB against 2.30 dB), and so did seed 3 (-2.92 dB against
-  2.32 dB), while seed 2 failed 1 ms with dynamic Doppler at 30 dB-Hz
-  (-2.91 dB against 2.28 dB). Seeds 2 and 3 have not been rerun on the
-  present term.
+  full grids come from `make loop-model`, where on seed 22 the C/N0 cases
+  are as in the results table and 59 of 60 pull-in cases pass (see the
+  pull-in item below).
+- The C/N0 sweep of `make loop-model`, like the top-level C/N0 checks,
+  counts a window that reads 0 in its mean, where the loop engine
+  document's bound leaves such a window out, so a case with one fails.
+  Over seeds 1 to 40 (`make -C dv/model sweep SEED=n`, 2,400 cases) the
+  sweep fails 43 cases. In 26 of them, all at 30 dB-Hz, 28 windows read 0
+  (9 of the 958 30 dB-Hz windows with 1 ms), and each of these cases
+  meets the document's bound without them. Of the other 17, ten are the
+  20 ms ramp case above (seven close no window, six of them at 35 dB-Hz,
+  and three miss the mean at 30 and 40 dB-Hz). In the last seven, 5 ms
+  with static Doppler at 30 dB-Hz reads -2.72 dB against 2.01 dB
+  (seed 10), 10 ms with dynamic Doppler at 40 dB-Hz reads +1.33 dB
+  against 1.27 dB (seed 13), 2 ms with dynamic Doppler at 30 dB-Hz closes
+  no window (seed 21), and at 35 dB-Hz one window lies under its
+  single-window range in four cases (1 ms on seeds 29 and 33, the first
+  edge-search window of 2 ms with dynamic Doppler on seeds 8 and 36). The
+  checks still count windows at 0. Unlike the top-level sweep, this sweep
+  passes a case that closes fewer windows than the 8 it asks for. 2 ms at
+  30 dB-Hz does so on 72 of its 80 runs, most of them closing one or two
+  windows, and 20 ms with dynamic Doppler on 116 of its 200 cases.
 - The status check of the hardware-loop tests takes the mean of a
   channel's last four C/N0 windows against the front-end model's C/N0 of
-  the prompt, within the loop-engine document's bias plus three spreads
-  over the square root of four. For window lengths that the document's
-  table does not list, the spread is scaled by the square root of the
-  length ratio, which the document does not state.
+  the prompt, within the loop engine document's bound. It counts a window
+  at 0, which the bound leaves out. For window lengths that the
+  document's tables do not list, the spread is scaled by the square root
+  of the length ratio, which the document does not state.
 - Jitter with the dithered carrier table. Every full-length RTL run of
   `make jitter` passes: PLL 1.117 at the test's Dopplers and 1.080, 1.129,
   1.152, 1.158, 1.079, 1.097 and 1.082 at 0, +3, -3, +12, -12, +8,000.3
