@@ -225,6 +225,20 @@ reset_in_traffic       50 resets, with operations issued before and during
 Correlator bench tests
 ----------------------
 
+The bench checks the loop fields of every item that leaves the correlator
+(specification, "Loop-init items"). A loop-init item must carry the mode,
+profile, ``int_periods`` and rates of its commit. Every dump and measurement
+item must carry the mode, profile and ``int_periods`` of the configuration
+its channel runs on, the old one for a truncated dump. A measurement item's
+rates must equal those in its record. In the tests that run the model, each
+dump item's rates must equal the model's rates for that dump: the rates in
+force before the commit for a truncated dump, the visit's rates for any
+other. Each test's PASS line gives how many dump items' rates were checked
+and how many of them were truncated dumps. The hardware-loop tests run
+without the model and do not check the rates of dump items. No output of
+the top shows the rates of a dump item, because the loop engine reads the
+rates only from loop-init items, so only these benches check them.
+
 ====================  =========================================================
 Test                  Case
 ====================  =========================================================
@@ -1303,7 +1317,7 @@ later draw with the same seed does not repeat an earlier one. The table
 ``dv/mutants/mutants.tsv`` gives each row's old text, new text and the
 test that must catch it, and ``make mutants`` first runs every named test on the unchanged design and
 stops if one fails, so that a broken test never counts as a kill, and then
-runs the rows on copies of the tree. The tracking path holds 20 of the 30 rows, the loop engine five
+runs the rows on copies of the tree. The tracking path holds 21 of the 31 rows, the loop engine five
 (rows 23, 25 and 34 to 36, all killed by ``tb_loop``; rows 21, 22 and 24
 left when the C/N0 change removed their lines, and 33 to 35 were drawn in
 their place; row 33 left when the C/N0 window was rewritten on deviations
@@ -1338,3 +1352,7 @@ survived ``acq_capture_lost``, whose dropped words reach the capture in a
 burst and end it as too fast rather than on a gap, and is killed by
 ``acq_capture_gap_start``, where a gap over word ``64 B`` must abort on
 the gap and not refuse the capture as late.
+
+Row 37 was not drawn. It drops the carrier rate from the loop fields of a
+truncated dump, and the comparison of dump items' rates with the model in
+``tb_corr_reduced`` kills it.

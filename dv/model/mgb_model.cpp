@@ -503,6 +503,9 @@ void Model::apply_commit(Channel &ch, int index, const Commit &request, uint64_t
     r.beat[1] = block * kBlockSamples;
     for (int t = 0; t < kTaps; ++t) r.beat[2 + t] = sext_acc(ch.acc_i[t]) | (sext_acc(ch.acc_q[t]) << 32);
     r.beat[7] = uint64_t(ch.period_index);
+    r.rates = true;
+    r.carrier_rate = ch.carrier_rate;
+    r.code_rate = ch.code_rate;
     emit(r, kRingDump, index);
   }
 
@@ -737,6 +740,9 @@ void Model::visit(int index, uint64_t block, bool lost, const BlockTag &tag) {
         r.beat[1] = first + uint64_t(kLanes * g + boundary_lane);
         for (int t = 0; t < kTaps; ++t) r.beat[2 + t] = sext_acc(ch.acc_i[t]) | (sext_acc(ch.acc_q[t]) << 32);
         r.beat[7] = uint64_t(ch.period_index);
+        r.rates = true;
+        r.carrier_rate = ch.carrier_rate;
+        r.code_rate = ch.code_rate;
         emit(r, kRingDump, index);
       }
       ch.accumulating = true;

@@ -113,6 +113,12 @@ struct Record {
   uint64_t beat[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   int64_t group = 0;  // step of the block stream that produced it
   int channel = -1;   // visit channel, -1 for block-level records
+  // Rates of the loop fields that the record's item carries, given for dumps
+  // only: the rates in force before the commit for a truncated dump, the
+  // visit's rates for any other
+  bool rates = false;
+  uint32_t carrier_rate = 0;
+  uint32_t code_rate = 0;
 };
 
 // Code generator state: LFSR pair at a chip and the chip stream ahead of it

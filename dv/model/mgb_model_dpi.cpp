@@ -118,23 +118,30 @@ void mgbm_block_tagged(void *handle, int kind, long long block, int epoch, int l
   model_of(handle)->block_tagged(kind, uint64_t(block), tag);
 }
 
-int mgbm_pop(void *handle, int ring, svBitVecVal *record, long long *group, int *channel) {
+int mgbm_pop(void *handle, int ring, svBitVecVal *record, long long *group, int *channel,
+             int *rates, int *carrier_rate, int *code_rate) {
   mgb::Record r;
   if (!model_of(handle)->pop(ring, r)) return 0;
   record_to_bits(r, record);
   *group = r.group;
   *channel = r.channel;
+  *rates = r.rates ? 1 : 0;
+  *carrier_rate = int(r.carrier_rate);
+  *code_rate = int(r.code_rate);
   return 1;
 }
 
 int mgbm_peek(void *handle, int ring, int position, svBitVecVal *record, long long *group,
-              int *channel) {
+              int *channel, int *rates, int *carrier_rate, int *code_rate) {
   const auto &queue = model_of(handle)->queue(ring);
   if (position < 0 || size_t(position) >= queue.size()) return 0;
   const mgb::Record &r = queue[size_t(position)];
   record_to_bits(r, record);
   *group = r.group;
   *channel = r.channel;
+  *rates = r.rates ? 1 : 0;
+  *carrier_rate = int(r.carrier_rate);
+  *code_rate = int(r.code_rate);
   return 1;
 }
 

@@ -126,7 +126,10 @@ package mgb_model_pkg;
     int ring,
     output bit [511:0] record,
     output longint group,
-    output int channel
+    output int channel,
+    output int rates,
+    output int carrier_rate,
+    output int code_rate
   );
   import "DPI-C" function int mgbm_peek(
     chandle handle,
@@ -134,7 +137,10 @@ package mgb_model_pkg;
     int position,
     output bit [511:0] record,
     output longint group,
-    output int channel
+    output int channel,
+    output int rates,
+    output int carrier_rate,
+    output int code_rate
   );
   import "DPI-C" function int mgbm_remove(
     chandle handle,
@@ -210,11 +216,15 @@ package mgb_model_pkg;
   );
   import "DPI-C" function string mgbm_warnings(chandle handle);
 
-  // One expected record with the block step that produced it
+  // One expected record with the block step that produced it. A dump also
+  // gives the rates that its item's loop fields carry (rates_known set).
   typedef struct {
-    mgb_record_t record;
-    longint      group;
-    int          channel;
+    mgb_record_t                 record;
+    longint                      group;
+    int                          channel;
+    bit                          rates_known;
+    logic [CarrierRateWidth-1:0] carrier_rate;
+    logic [CodeRateWidth-1:0]    code_rate;
   } mgb_expect_t;
 
   typedef struct {
@@ -338,22 +348,31 @@ package mgb_model_pkg;
     function bit pop(mgb_ring_e ring, output mgb_expect_t item);
       bit [511:0] bits;
       longint group;
-      int channel;
-      if (mgbm_pop(handle, int'(ring), bits, group, channel) == 0) return 0;
-      item.record  = mgb_record_t'(bits);
-      item.group   = group;
-      item.channel = channel;
+      int channel, rates, carrier_rate, code_rate;
+      if (mgbm_pop(handle, int'(ring), bits, group, channel, rates, carrier_rate, code_rate) == 0)
+        return 0;
+      item.record       = mgb_record_t'(bits);
+      item.group        = group;
+      item.channel      = channel;
+      item.rates_known  = rates != 0;
+      item.carrier_rate = carrier_rate;
+      item.code_rate    = code_rate;
       return 1;
     endfunction
 
     function bit peek(mgb_ring_e ring, int position, output mgb_expect_t item);
       bit [511:0] bits;
       longint group;
-      int channel;
-      if (mgbm_peek(handle, int'(ring), position, bits, group, channel) == 0) return 0;
-      item.record  = mgb_record_t'(bits);
-      item.group   = group;
-      item.channel = channel;
+      int channel, rates, carrier_rate, code_rate;
+      if (mgbm_peek(handle, int'(ring), position, bits, group, channel, rates, carrier_rate,
+                    code_rate) == 0)
+        return 0;
+      item.record       = mgb_record_t'(bits);
+      item.group        = group;
+      item.channel      = channel;
+      item.rates_known  = rates != 0;
+      item.carrier_rate = carrier_rate;
+      item.code_rate    = code_rate;
       return 1;
     endfunction
 

@@ -311,7 +311,9 @@
       return 0;
     endfunction
 
-    function void check_record(mgb_rec_item_t item);
+    // carrier_rate and code_rate are the loop fields of the record's item
+    function void check_record(mgb_rec_item_t item, logic [CarrierRateWidth-1:0] carrier_rate,
+                               logic [CodeRateWidth-1:0] code_rate);
       mgb_record_t got;
       mgb_expect_t expected;
       mgb_expect_t head;
@@ -348,6 +350,20 @@
                ));
         end else begin
           note_visit(item.ring, expected);
+        end
+        // a truncated dump carries the rates in force before its commit, any other dump the
+        // visit's rates
+        if (expected.rates_known) begin
+          dump_rates_checked++;
+          if (got.header.flags[DumpFlagTruncated]) truncated_rates_checked++;
+        end
+        if (expected.rates_known &&
+            (carrier_rate !== expected.carrier_rate || code_rate !== expected.code_rate)) begin
+          fail($sformatf(
+               "%s dump item of channel %0d: rates %08x %08x, expected %08x %08x",
+               got.header.flags[DumpFlagTruncated] ? "truncated" : "boundary",
+               got.header.channel, carrier_rate, code_rate, expected.carrier_rate,
+               expected.code_rate));
         end
         return;
       end
@@ -412,7 +428,8 @@
     endfunction
 
     // records wait for the model's replay while it is deferred
-    function void take_record(mgb_rec_item_t item);
+    function void take_record(mgb_rec_item_t item, logic [CarrierRateWidth-1:0] carrier_rate,
+                              logic [CodeRateWidth-1:0] code_rate);
       deferred_record_t held;
       if (model_off) begin
         records_seen++;
@@ -420,11 +437,13 @@
         return;
       end
       if (defer_model) begin
-        held.item  = item;
+        held.item = item;
+        held.carrier_rate = carrier_rate;
+        held.code_rate = code_rate;
         held.cycle = cycle;
         deferred_records.push_back(held);
       end else begin
-        check_record(item);
+        check_record(item, carrier_rate, code_rate);
       end
     endfunction
 

@@ -73,6 +73,9 @@
   longint unsigned rate_check_block[MaxChannels];
   logic [63:0] rate_check_rates[MaxChannels];
   int rate_checks_done = 0;
+  // dump items whose rates were compared with the model's, in the running test
+  int dump_rates_checked = 0;
+  int truncated_rates_checked = 0;
   int align_checks_done = 0;
   bit align_check_open[MaxChannels];
   longint unsigned align_check_block[MaxChannels];
@@ -164,6 +167,8 @@
   mgb_block_tag_t deferred_tags[$];
   typedef struct {
     mgb_rec_item_t item;
+    logic [CarrierRateWidth-1:0] carrier_rate;
+    logic [CodeRateWidth-1:0] code_rate;
     longint unsigned cycle;
   } deferred_record_t;
   deferred_record_t deferred_records[$];

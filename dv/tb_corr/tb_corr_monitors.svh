@@ -81,7 +81,7 @@
   end
 
   always @(posedge clk) begin
-    if (rst_n && rec_valid) env.take_record(rec);
+    if (rst_n && rec_valid) env.take_record(rec, item.carrier_rate, item.code_rate);
   end
 
   always @(posedge clk) begin

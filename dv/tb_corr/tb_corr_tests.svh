@@ -1192,7 +1192,9 @@
       end
 
       defer_model = 1'b0;
-      foreach (deferred_records[i]) check_record(deferred_records[i].item);
+      foreach (deferred_records[i])
+        check_record(deferred_records[i].item, deferred_records[i].carrier_rate,
+                     deferred_records[i].code_rate);
       $display("  race: %0d commands, %0d applied, %0d cancelled by the restart", race_log.size(),
                applied.size(), cancelled.size());
       deferred_tags.delete();
@@ -1732,14 +1734,17 @@
       if (assertion_errors != 0) fail($sformatf("%0d RTL assertion failures", assertion_errors));
       if (test_errors == 0) begin
         total_passed++;
-        $display("PASS %s (%0d cycles, %0d records, %0d loop-init items)", test_name, cycles,
-                 records_seen, loop_inits_seen);
+        $display("PASS %s (%0d cycles, %0d records, %0d loop-init items, rates of %0d dump items checked, %0d truncated)",
+                 test_name, cycles, records_seen, loop_inits_seen, dump_rates_checked,
+                 truncated_rates_checked);
       end else begin
         total_failed++;
         $display("FAIL %s (%0d errors, %0d cycles)", test_name, test_errors, cycles);
       end
       records_seen = 0;
       loop_inits_seen = 0;
+      dump_rates_checked = 0;
+      truncated_rates_checked = 0;
     endtask
 
     task main();

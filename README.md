@@ -132,7 +132,7 @@ and the whole run no shorter. The mutants run last.
   The task of `formal/open_tasks.txt`, which does not finish, is printed
   as open and not run. `make formal` runs it too and fails.
 - `make mutants` runs every test that `dv/mutants/mutants.tsv` names on
-  the unchanged design, then applies the table's 30 one-line faults to
+  the unchanged design, then applies the table's 31 one-line faults to
   copies of the tree and runs the test named for each. Two rows are waived
   with their reasons, and the test plan gives the outcome of every row.
 

@@ -35,7 +35,7 @@ come in any order, because the documents do not order them.
 | `put_word(word_index, data)` | one 64-bit sample word, lane 0 in bits 7:0, I in the low nibble |
 | `block(mgb_block_t)` | processes a ready, lost or restart item, tags it from the schedule and returns the `mgb_block_tag_t` |
 | `block_tagged(mgb_block_tag_t)` | processes an item with a tag given by the caller |
-| `pop(ring, item)`, `peek(ring, position, item)`, `remove(ring, position)`, `pending(ring)` | the expected records; `item` is an `mgb_expect_t` with `record`, `group` (block step) and `channel` (visit, -1 for block-level records) |
+| `pop(ring, item)`, `peek(ring, position, item)`, `remove(ring, position)`, `pending(ring)` | the expected records; `item` is an `mgb_expect_t` with `record`, `group` (block step), `channel` (visit, -1 for block-level records) and, for a dump, `rates_known` set with the `carrier_rate` and `code_rate` of its item's loop fields (the rates in force before the commit for a truncated dump, the visit's rates for any other) |
 | `set_profile(profile, mgb_loop_profile_t)` | the eight words of a loop profile |
 | `loop_mode_at(channel, hw_loop, block)` | a loop-mode change at the block that the engine's event 11 reported, as `command_at` does for host commands. A change that a front-end restart cancelled is posted with the next block, and the restart step reports its cancel |
 | `hw_loop(index)`, `loop_status(index)` | a channel's loop mode, and the loop status that its next measurement record would carry |
