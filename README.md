@@ -512,6 +512,13 @@ in `doc/test_plan.rst`.
   date.
 - Benches other than `tb_fft` build with Verilator's `-Wno-fatal`, so a
   mutant of another elaboration check would build there.
+- The rates in the loop fields of a dump item are seen at no output of
+  the top, because the loop engine reads rates only from loop-init items.
+  The correlator benches compare them with the model, but only in the
+  tests that run the model, whose channels are all in software loops. So
+  no test checks them on a hardware-loop channel, where the loop engine's
+  commands set the rates: `hw_loops` and `hw_loops_64` run without the
+  model.
 - CI time misses both aims. `.ci/run` on a clean clone of the final
   design with an empty HOME took 2,265 s (37.8 minutes) on the shared
   8-core machine at a load average of about 11: `make lint test elab`
