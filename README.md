@@ -520,15 +520,16 @@ in `doc/test_plan.rst`.
   commands set the rates: `hw_loops` and `hw_loops_64` run without the
   model.
 - CI time misses both aims. `.ci/run` on a clean clone of the final
-  design with an empty HOME took 2,265 s (37.8 minutes) on the shared
-  8-core machine at a load average of about 11: `make lint test elab`
-  1,701 s with the proofs beside it (766 s), `make coverage` 42 s and
-  `make mutants` 521 s (28 killed, two waived). On two cores it misses
+  design with an empty HOME took 2,105 s (35.1 minutes) on the 8-core
+  machine with little else running: `make lint test elab` 1,500 s with
+  the proofs beside it (635 s), `make coverage` 48 s and `make mutants`
+  552 s (29 killed, two waived). On two cores it misses
   them further: `.ci/run` took 96 minutes
   (aim half an hour) and `make lint test elab` 65 minutes (aim ten
   minutes) on two cores of a shared machine ("Building and testing"). The
   86 top-level runs alone take 6,758 s of CPU time with coverage, so at
   least 56 minutes on two cores, and 2,512 s without it. Without
   shortening tests the test step cannot come near ten minutes on two
-  cores, with coverage or without it. In that run every step passed, and
-  `make mutants` killed all 28 rows that run (two are waived).
+  cores, with coverage or without it. In the 8-core run every step
+  passed, and `make mutants` killed all 29 rows that run (two are
+  waived).
